@@ -45,12 +45,15 @@ parameter      default legal             meaning
 ============== ======= ================= ==========================================
 N_CH           4       1..8              channels (record channel field is 3 bits)
 OVERSAMPLE     16      8 or 16           ticks per bit
-ACC_W          24      = width of        tick accumulator width
-                       ``baud_inc``
+ACC_W          24      16..32            tick accumulator width; a channel uses
+                                         the low ACC_W bits of ``baud_inc``
 PRE_DEPTH      32      1..32, a power    pre-trigger records kept; buffer depth is
                        of two            2 x PRE_DEPTH entries, at most 4,096 bits
 BURST_LEN      16      1..PRE_DEPTH      beats in a full AXI burst
 MAX_OUTSTANDING 2      1..2              AXI write bursts awaiting a response
+AW_ID          0       4 bits            AWID of every burst
+AW_CACHE       0011    4 bits            AWCACHE: normal non-cacheable bufferable
+AW_PROT        000     3 bits            AWPROT: unprivileged, secure, data
 cfg_t          ot_pkg  struct            configuration type (``ch`` array of N_CH
                                          ``ch_cfg_t``, ``glb`` of ``glb_cfg_t``)
 axi_req_t,     ot_pkg  struct            AXI4 write request and response types
@@ -81,6 +84,12 @@ ovf_o          out   logic          sticky: a record was dropped (buffer full)
 bus_err_o      out   logic          sticky: SLVERR or DECERR seen
 busy_o         out   logic          capture armed, flushing or bursts in flight
 wrap_o         out   logic          sticky: the memory ring has wrapped
+done_o         out   logic          sticky: the capture stopped on its
+                                    ``post_count`` (section 7.2)
+trig_addr_o    out   [31:0]         byte address of the trigger record in
+                                    memory (section 8)
+trig_addr_valid_o out logic         ``trig_addr_o`` holds: the trigger
+                                    record's burst was acknowledged OKAY
 ============== ===== ============== =============================================
 
 ``cfg_i``, ``cfg_apply_i`` and ``arm_i`` are synchronous to ``clk_i``. Sticky
@@ -104,7 +113,10 @@ RTL bit for bit. A *tick* is a cycle in which the channel's ``tick`` flop is 1.
 field            width   reset    meaning and out-of-range handling
 ================ ======= ======== ==================================================
 enable           1       0        0: receiver held in HUNT, no frames, no triggers
-baud_inc         ACC_W   0        tick accumulator increment (section 3); 0: no ticks
+baud_inc         32      0        tick accumulator increment (section 3); bits
+                                  ACC_W and up are ignored (cleared at adoption);
+                                  an enabled channel whose low ACC_W bits are 0
+                                  adopts as disabled
 data_bits        4       8        5..9; below 5 reads as 5, above 9 as 9
 parity           2       NONE     0 none, 1 even, 2 odd; 3 reads as none
 two_stop         1       0        0: one stop bit, 1: two
@@ -121,7 +133,8 @@ idle_gap         8       0        idle bit times that mark the next frame ``gap`
 ================ ======= ======== ==================================================
 
 Clamping is applied when a channel adopts its configuration; the active copy
-holds legal values only.
+holds legal values only. A channel with no ticks could never finish a frame,
+so ``enable`` with a zero increment reads as disabled.
 
 2.2 Global fields (``glb_cfg_t``, ``cfg_t.glb``)
 ------------------------------------------------
@@ -138,6 +151,11 @@ pre_depth      6     0     pre-trigger records kept, 0..PRE_DEPTH; larger reads 
                            PRE_DEPTH
 trig_mode      1     LEVEL 0 LEVEL, 1 PULSE (section 6.3)
 flush_timeout  16    0     clocks a short burst waits for more records; 0: at once
+post_count     32    0     records stored after the trigger record, then the
+                           capture stops by itself (section 7.2); 0: no limit,
+                           the capture runs until ``arm_i`` falls
+trig_count     16    0     the trigger fires on the n-th trigger event of a
+                           capture (section 5.3); 0 and 1: the first
 ============== ===== ===== =========================================================
 
 ``ring_base + ring_size`` must not pass 2^32 (not checked).
@@ -150,20 +168,33 @@ copy in ``ot_cfg_shadow`` at the end of cycle *a* and sets one pending flag per
 channel. A later apply before adoption replaces the pending copy (the latest
 apply wins).
 
-A channel *adopts* in any cycle in which its pending flag is set and it is at
-an **idle point**: receiver in HUNT and filtered line high (which also holds
-right after a stop sample of 1, when the receiver returns to HUNT). In that cycle
-it copies the pending channel part (clamped) into its active configuration and
-clears its flag; the new settings are used from the next cycle on. An idle
-channel therefore runs on the new settings from cycle *a+2*. A channel in a
-frame finishes that frame under the old settings. Adoption clears the trigger
-history (section 5). An apply in the same cycle as an adoption leaves the flag
-set, so the channel adopts the newer copy at its next idle point.
+A channel is at an **idle point** in every cycle in which no frame is in
+progress: receiver in HUNT (whatever the line level), BREAK_WAIT or
+LINE_WAIT, and every cycle of a disabled channel (whose receiver is always in
+one of those states). A channel *adopts* in any cycle in which its pending
+flag is set and it is at an idle point. In that cycle it copies the pending
+channel part (clamped) into its active configuration and clears its flag;
+the new settings are used from the next cycle on. An idle channel therefore
+runs on the new settings from cycle *a+2*. A channel in a frame finishes that
+frame under the old settings. An apply in the same cycle as an adoption
+leaves the flag set, so the channel adopts the newer copy at its next idle
+point.
 
-A channel whose line is held low (a long break, or traffic on a disabled
-channel) reaches no idle point, so it adopts only once its line is high.
-Every apply sets every channel's flag, so every channel re-adopts and clears
-its trigger history, even when only the global part changed.
+* **Adoption wins over a start.** In an adoption cycle the receiver does not
+  leave HUNT; if the line is still low in the next cycle the frame starts
+  then, under the new settings (its timestamp is the latched edge, section
+  4.4, so it is not moved). A frame therefore starts and ends under one set
+  of settings.
+* An adoption in BREAK_WAIT or LINE_WAIT leaves the receiver in that state:
+  it creates no record, and "one break record, then none until the line
+  idles" still holds, counted in the new bit time from then on.
+* **Unchanged settings.** A channel whose clamped pending part equals its
+  active configuration adopts at once, in any receiver state, and the
+  adoption changes nothing: the trigger history, the pattern compare in
+  flight and the receiver are untouched; only the pending flag clears. So an
+  apply that changes only another channel or the global part never disturbs a
+  channel. An adoption that changes the settings clears the trigger history
+  (section 5).
 
 The global part is taken from the pending copy when an arm takes effect
 (section 7) and held until the next one.
@@ -187,6 +218,10 @@ error. The tick rate is ``f_clk * baud_inc / 2^ACC_W``.
 ACC_W = 24 covers tick periods up to 2^16 clocks with eight guard bits of
 fraction below them, the guard-bit rule of "UART Communication Link
 Implementation with Verilog HDL on FPGA", section "Baud Rate Generator".
+ACC_W is a parameter from 16 to 32: the generator adds the low ACC_W bits of
+``baud_inc``; a wider accumulator gives finer rate steps (at ACC_W = 32 the
+115,200 x 16 increment is 158,329,674, 0.0 ppm off), a narrower one saves
+flops at coarser steps (at ACC_W = 16, 2,416, +34 ppm off).
 
 Worked example, 115,200 baud x 16 from 50 MHz::
 
@@ -264,8 +299,11 @@ LINE_WAIT, which returns to HUNT once the line is high.)
 Per cycle, in each state:
 
 HUNT
-  ``tcnt <= 0``. If ``enable`` and ``line == 0``: go to START. A tick in this
-  cycle is not counted. If ``enable == 0`` the receiver stays in HUNT.
+  ``tcnt <= 0``. If ``enable`` and ``line == 0`` and this is not an adoption
+  cycle (section 2.3): go to START. A tick in this cycle is not counted. If
+  ``enable == 0`` and ``line == 0``: go to LINE_WAIT, so that a channel
+  enabled while its line is low starts its first frame on a real falling
+  edge, never on the middle of a low stretch.
 
 START
   On a tick: if ``tcnt == HALF-1`` then, if ``line == 0``, go to DATA with
@@ -446,19 +484,28 @@ strobe**, for every channel, pattern and error condition::
 The requirement's limit is 3 clocks, fixed. The top-level test measures the
 delay from the model's strobe, not from a signal of the design.
 
-5.3 Output modes
-----------------
+5.3 Output modes and the n-th event
+----------------------------------
 
 A **trigger event** is a cycle with some channel's ``hit``, ``arm_i`` high and
-the controller in PRETRIG or TRIGGERED.
+the controller in PRETRIG or TRIGGERED (several channels' hits in one cycle are
+one event). The controller counts the events of a capture from its arm; with
+n = ``trig_count`` (0 reads as 1) the n-th event and every event after it
+**fire**. Whether the next event fires is a flop (``fire``), prepared from the
+count before the strobe, so the fixed one-clock latency of section 5.2 is the
+same for every count: the strobe-cycle path is ``hit & fire`` into the
+``trig_o`` flop. The first firing event moves the controller to TRIGGERED.
 
-* LEVEL: ``trig_o_next = event | (trig_o & arm_i)``: rises at the first event
-  after arm and holds until ``arm_i`` falls.
-* PULSE: ``trig_o_next = event``: one clock per event.
+* LEVEL: ``trig_o_next = firing event | (trig_o & arm_i)``: rises at the
+  n-th event after arm and holds until ``arm_i`` falls.
+* PULSE: ``trig_o_next = firing event``: one clock for the n-th event and
+  each one after it.
 
-Every record of a frame whose ``hit`` was set carries the ``trigger`` flag.
-Records are kept only while armed (section 7), so a stored ``trigger`` flag
-always means "met an enabled condition while armed".
+A record carries the ``trigger`` flag when its frame's ``hit`` was part of a
+firing event. The earlier events of a count (the first n-1) leave no mark in
+their records: a flagged record always means "this frame fired, or would
+have fired, ``trig_o``", and the **trigger record** of a capture is the
+first record with its flag stored in it.
 
 6. Records
 ==========
@@ -569,11 +616,50 @@ made before the error cannot clear ``bus_err_o`` behind the host's back.
 * HALTED: no new records and no new bursts; bursts already issued complete.
 * ``busy_o = (state in PRETRIG, TRIGGERED, FLUSH) | writer not idle``.
 
+7.3 End of a capture, frames in flight
+-------------------------------------
+
+A capture ends in one of three ways, and ``done_o`` / ``bus_err_o`` tell the
+host which (both clear at the next arm):
+
+=============== ================================================= =========
+end             what is stored after it                           status
+=============== ================================================= =========
+disarm          frames whose stop strobe came while capturing     neither
+(``arm_i`` low) (frame ``capt`` bit set) are still stored, even
+                when they complete or are packed after the
+                disarm; nothing else
+post-trigger    nothing: records beyond the count are neither     ``done_o``
+count           stored nor counted as losses
+bus error       nothing (HALTED)                                  ``bus_err_o``
+=============== ================================================= =========
+
+**capt.** A frame's ``capt`` bit is set when its stop strobe comes in a cycle
+in which the controller's ``capture`` signal is high (PRETRIG or TRIGGERED,
+``arm_i`` high); the receiver keeps it for a two-stop frame like the hit. A
+two-stop frame whose first stop bit fired the trigger is therefore stored even
+if ``arm_i`` falls before its second stop bit. The flush does not end while
+any such frame is still on its way (in the receiver, waiting for the packer,
+or in the packer's register): each channel reports it as ``inflight``, the
+packer as ``push_capt``.
+
+**post_count.** In TRIGGERED the controller counts the records written into
+the buffer after the trigger record (section 5.3; records stored between the
+trigger event and the trigger record, other channels' frames that completed
+first, count as neither). When ``post_count`` (non-zero) records have been
+written after it, the capture stops: from the next cycle nothing more is
+stored, the writer empties the buffer (as in FLUSH), ``done_o`` sets, and the
+controller returns to IDLE. A record dropped for a full buffer is not a stored
+record and does not count. Memory then holds, in order, the records stored
+before the trigger record, the trigger record and ``post_count`` records; when
+that total fits the memory ring (``ring_size / 8`` records), none is
+overwritten. ``arm_i`` may stay high: a new capture needs a new rising edge.
+
 8. AXI4 writer (``ot_axi_writer``)
 =================================
 
-* 64-bit data, AWSIZE 3 (8 bytes), AWBURST INCR, AWID 0, WSTRB all ones,
-  AWLOCK 0, AWCACHE 0, AWPROT 0. All ``axi_req_o`` fields come from flops;
+* 64-bit data, AWSIZE 3 (8 bytes), AWBURST INCR, WSTRB all ones, AWLOCK 0;
+  AWID, AWCACHE and AWPROT from the parameters AW_ID, AW_CACHE and AW_PROT. All ``axi_req_o`` fields come from flops;
   the request and response are structs passed as type parameters.
 * Address: ``addr = ring_base + off``; ``off`` starts at 0 at arm, advances by
   8 per beat and wraps to 0 at ``ring_size``.
@@ -603,6 +689,14 @@ made before the error cannot clear ``bus_err_o`` behind the host's back.
   bursts already issued finish their W beats and responses; the controller
   goes to HALTED. The master stops at a burst boundary.
 * The writer is **idle** when no burst is issued and unanswered.
+* **Trigger address.** The writer watches the ``trigger`` bit (record bit 55)
+  of the beats it sends; the first beat of a capture with that bit set is the
+  trigger record. Its byte address is held on ``trig_addr_o``, and
+  ``trig_addr_valid_o`` sets when that beat's burst has its OKAY (or EXOKAY)
+  response; after an error response for that burst it never sets. Both hold
+  until the next arm.
+* ``arm_i`` reaches the writer only through registered signals: the
+  configuration pass-through of the arm cycle carries ``ring_base`` alone.
 
 9. Bad input
 ============
@@ -682,9 +776,13 @@ and burst length below. Widths in brackets; one bit where none is given.
   in ``tick_i``, ``line_i`` (filtered), ``sync_i`` (synchronized, unfiltered,
   for the timestamp), ``ts_i[40]``, ``ts_clear_i`` (the controller's
   ``ts_clear_o``, section 4.4), ``cfg_i`` (``ch_cfg_t``, active, already
-  clamped), ``hit_i`` (the matcher's hit, same cycle as ``strobe_o``),
+  clamped), ``hit_i`` (the matcher's hit gated with the controller's
+  ``fire``, same cycle as ``strobe_o``: the frame's ``trigger`` field),
+  ``capture_i`` (the controller's ``capture``: the frame's ``capt`` bit at
+  its strobe), ``adopt_i`` (an adoption in this cycle: no start),
   ``frame_ready_i``;
-  out ``idle_o`` (HUNT and ``line_i`` high), ``data_done_o`` (one cycle, the
+  out ``idle_o`` (HUNT, BREAK_WAIT or LINE_WAIT), ``inflight_o`` (a frame
+  with ``capt`` set is between its strobe and the packer's grant), ``data_done_o`` (one cycle, the
   cycle after the last data bit was sampled: ``data_o`` is complete),
   ``data_o[9]`` (data assembled so far, LSB aligned once complete; held until
   the next frame starts), ``strobe_o`` (stop strobe), ``par_err_o``,
@@ -709,8 +807,10 @@ and burst length below. Widths in brackets; one bit where none is given.
 
 ``ot_channel #(OVERSAMPLE = 16, ACC_W = 24)``
   in ``rx_i`` (raw), ``pend_cfg_i`` (``ch_cfg_t``), ``pend_i``,
-  ``ts_i[40]``, ``ts_clear_i``, ``frame_ready_i``; out ``adopt_o`` (one cycle: the channel
-  adopts ``pend_cfg_i`` at the end of this cycle), ``hit_o``,
+  ``ts_i[40]``, ``ts_clear_i``, ``capture_i``, ``fire_i``,
+  ``frame_ready_i``; out ``adopt_o`` (one cycle: the channel
+  adopts ``pend_cfg_i`` at the end of this cycle), ``hit_o`` (ungated:
+  the controller counts events from it), ``inflight_o``,
   ``frame_valid_o``, ``frame_o`` (``frame_t``).
 
 ``ot_rec_pack #(N_CH = 4)``

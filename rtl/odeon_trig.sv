@@ -45,7 +45,8 @@ module odeon_trig
   localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= PRE_DEPTH)
                                  && (BURST_LEN <= AxiMaxBurstLen);
   localparam bit OutstandingLegal = (MAX_OUTSTANDING >= 1) && (MAX_OUTSTANDING <= 2);
-  localparam bit AccWLegal = $bits(cfg_i.ch[0].baud_inc) == ACC_W;
+  localparam bit AccWLegal = (ACC_W >= AccWMin) && (ACC_W <= AccWMax)
+                             && ($bits(cfg_i.ch[0].baud_inc) == AccWMax);
   localparam bit CfgChLegal = $size(cfg_i.ch) == N_CH;
   localparam bit ParamsLegal = OversampleLegal && NChLegal && PreDepthLegal && BurstLenLegal
                                && OutstandingLegal && AccWLegal && CfgChLegal;
@@ -66,7 +67,7 @@ module odeon_trig
     $fatal(1, "odeon_trig: MAX_OUTSTANDING must be 1..2");
   end
   if (!AccWLegal) begin : g_bad_acc_w
-    $fatal(1, "odeon_trig: ACC_W must equal the width of cfg_t's baud_inc");
+    $fatal(1, "odeon_trig: ACC_W must be 16..32 and cfg_t's baud_inc 32 bits wide");
   end
   if (!CfgChLegal) begin : g_bad_cfg_ch
     $fatal(1, "odeon_trig: cfg_t must hold N_CH channel configurations");

@@ -98,7 +98,7 @@ module ot_channel
   ) u_tick_gen (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .baud_inc_i(active_cfg_q.baud_inc),
+      .baud_inc_i(active_cfg_q.baud_inc[ACC_W-1:0]),
       .tick_o    (tick)
   );
 
@@ -159,8 +159,8 @@ module ot_channel
 
 `ifndef SYNTHESIS
   initial begin
-    assert (ACC_W == $bits(active_cfg_q.baud_inc))
-    else $fatal(1, "ot_channel: ACC_W must equal the width of baud_inc");
+    assert (ACC_W >= AccWMin && ACC_W <= AccWMax)
+    else $fatal(1, "ot_channel: ACC_W must be 16..32");
   end
 
   `OT_ASSERT(a_adopt_at_idle, adopt_o |-> pend_i && rx_idle)

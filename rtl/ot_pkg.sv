@@ -8,6 +8,10 @@ package ot_pkg;
   localparam int unsigned NChDefault = 4;
   localparam int unsigned OversampleDefault = 16;
   localparam int unsigned AccWDefault = 24;
+  // Legal ACC_W range; baud_inc is declared at the widest and a channel uses
+  // its low ACC_W bits.
+  localparam int unsigned AccWMin = 16;
+  localparam int unsigned AccWMax = 32;
   localparam int unsigned PreDepthDefault = 32;
   localparam int unsigned BurstLenDefault = 16;
   localparam int unsigned MaxOutstandingDefault = 2;
@@ -21,6 +25,8 @@ package ot_pkg;
   localparam int unsigned IdleGapW = 8;  // idle_gap in bit times
   localparam int unsigned PreDepthW = 6;  // pre_depth field, 0..32
   localparam int unsigned FlushTimeoutW = 16;  // flush_timeout field, clocks
+  localparam int unsigned PostCountW = 32;  // post_count field, records
+  localparam int unsigned TrigCountW = 16;  // trig_count field, events
   localparam int unsigned LostCountW = 3;
   localparam int unsigned DataBitsMin = 5;
   localparam int unsigned DataBitsMax = 9;
@@ -61,7 +67,7 @@ package ot_pkg;
   // ---------------------------------------------------------- configuration
   typedef struct packed {
     logic                           enable;
-    logic [AccWDefault-1:0]         baud_inc;
+    logic [AccWMax-1:0]             baud_inc;         // low ACC_W bits used
     logic [3:0]                     data_bits;        // 5..9, clamped
     parity_e                        parity;
     logic                           two_stop;         // 0: one stop bit, 1: two
@@ -80,6 +86,8 @@ package ot_pkg;
     logic [PreDepthW-1:0]     pre_depth;      // 0..PRE_DEPTH, clamped
     trig_mode_e               trig_mode;
     logic [FlushTimeoutW-1:0] flush_timeout;  // clocks, 0: write at once
+    logic [PostCountW-1:0]    post_count;     // records after the trigger record, 0: no limit
+    logic [TrigCountW-1:0]    trig_count;     // event that fires the trigger, 0 and 1: first
   } glb_cfg_t;
 
   typedef struct packed {
@@ -107,7 +115,9 @@ package ot_pkg;
       ring_size: '0,
       pre_depth: '0,
       trig_mode: TRIG_LEVEL,
-      flush_timeout: '0
+      flush_timeout: '0,
+      post_count: '0,
+      trig_count: '0
   };
 
   // ------------------------------------------------------ receiver -> packer
@@ -119,6 +129,7 @@ package ot_pkg;
     logic             brk;
     logic             trigger;      // met an enabled trigger condition
     logic             gap;
+    logic             capt;         // stop strobe came while capturing: kept past a disarm
   } frame_t;
 
   // ------------------------------------------------------------------ record

@@ -18,7 +18,8 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TEST_DIRS = [ROOT / "tests" / "unit", ROOT / "tests" / "top"]
 KNOWN = ROOT / "tests" / "known_failures.txt"
-BUILD_ROOT = ROOT / "build" / "test"
+# OT_BUILD_DIR moves the builds, so that several checkouts or runs can share a machine.
+BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "test"
 # Random initial state in every flop and X-assignment; assertions on.
 VERILATOR_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
@@ -149,7 +150,7 @@ def main():
                     print(f"KNOWN {case}  ({known[case]})")
                 elif bad:
                     failed += 1
-                    print(f"FAIL  {case}  [{status}; logs in {build_dir.relative_to(ROOT)}]")
+                    print(f"FAIL  {case}  [{status}; logs in {build_dir}]")
                 else:
                     passed += 1
                     note = "  (listed as known failing: now passes)" if case in known else ""

@@ -5,7 +5,8 @@ array ``t [N-1:0]`` puts element N-1 at the most significant end.
 """
 from dataclasses import dataclass, field, fields
 
-ACC_W = 24
+ACC_W = 24          # default ACC_W parameter
+BAUD_INC_W = 32     # width of ch_cfg_t.baud_inc (AccWMax)
 TS_W = 40
 DATA_W = 9
 TS_SYNC_LATENCY = 2
@@ -59,11 +60,11 @@ class ChCfg:
     trig_break_en: int = 0
     idle_gap: int = 0
 
-    LAYOUT = (("enable", 1), ("baud_inc", ACC_W), ("data_bits", 4), ("parity", 2),
+    LAYOUT = (("enable", 1), ("baud_inc", BAUD_INC_W), ("data_bits", 4), ("parity", 2),
               ("two_stop", 1), ("pat_len", 3), ("pat_byte", 36), ("pat_mask", 36),
               ("trig_parity_en", 1), ("trig_framing_en", 1), ("trig_break_en", 1),
               ("idle_gap", 8))
-    WIDTH = 118
+    WIDTH = 126
 
     def pack(self):
         return _pack(self, self.LAYOUT)
@@ -80,10 +81,13 @@ class GlbCfg:
     pre_depth: int = 0
     trig_mode: int = TRIG_LEVEL
     flush_timeout: int = 0
+    post_count: int = 0
+    trig_count: int = 0
 
     LAYOUT = (("ring_base", 32), ("ring_size", 32), ("pre_depth", 6),
-              ("trig_mode", 1), ("flush_timeout", 16))
-    WIDTH = 87
+              ("trig_mode", 1), ("flush_timeout", 16), ("post_count", 32),
+              ("trig_count", 16))
+    WIDTH = 135
 
     def pack(self):
         return _pack(self, self.LAYOUT)
@@ -118,10 +122,11 @@ class Frame:
     brk: int = 0
     trigger: int = 0
     gap: int = 0
+    capt: int = 0
 
     LAYOUT = (("ts", TS_W), ("data", DATA_W), ("parity_err", 1), ("framing_err", 1),
-              ("brk", 1), ("trigger", 1), ("gap", 1))
-    WIDTH = 54
+              ("brk", 1), ("trigger", 1), ("gap", 1), ("capt", 1))
+    WIDTH = 55
 
     def pack(self):
         return _pack(self, self.LAYOUT)
