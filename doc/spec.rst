@@ -40,57 +40,59 @@ holds the types, defaults and field positions used below.
 1.1 Parameters
 --------------
 
-============== ======= ================= ==========================================
-parameter      default legal             meaning
-============== ======= ================= ==========================================
-N_CH           4       1..8              channels (record channel field is 3 bits)
-OVERSAMPLE     16      8 or 16           ticks per bit
-ACC_W          24      16..32            tick accumulator width; a channel uses
-                                         the low ACC_W bits of ``baud_inc``
-PRE_DEPTH      32      1..32, a power    pre-trigger records kept; buffer depth is
-                       of two            2 x PRE_DEPTH entries, at most 4,096 bits
-BURST_LEN      16      1..PRE_DEPTH      beats in a full AXI burst
-MAX_OUTSTANDING 2      1..2              AXI write bursts awaiting a response
-AW_ID          0       4 bits            AWID of every burst
-AW_CACHE       0011    4 bits            AWCACHE: normal non-cacheable bufferable
-AW_PROT        000     3 bits            AWPROT: unprivileged, secure, data
-cfg_t          ot_pkg  struct            configuration type (``ch`` array of N_CH
-                                         ``ch_cfg_t``, ``glb`` of ``glb_cfg_t``)
-axi_req_t,     ot_pkg  struct            AXI4 write request and response types
+================ ======= ================= ==========================================
+parameter        default legal             meaning
+================ ======= ================= ==========================================
+N_CH             4       1..8              channels (record channel field is 3 bits)
+OVERSAMPLE       16      8 or 16           ticks per bit
+ACC_W            24      16..32            tick accumulator width; a channel uses
+                                           the low ACC_W bits of ``baud_inc``
+PRE_DEPTH        32      1..32, a power    pre-trigger records kept; buffer depth is
+                         of two            2 x PRE_DEPTH entries, at most 4,096 bits
+BURST_LEN        16      1..PRE_DEPTH      beats in a full AXI burst
+MAX_OUTSTANDING  2       1..2              AXI write bursts awaiting a response
+AW_ID            0       4 bits            AWID of every burst
+AW_CACHE         0011    4 bits            AWCACHE: normal non-cacheable bufferable
+AW_PROT          000     3 bits            AWPROT: unprivileged, secure, data
+cfg_t            ot_pkg  struct            configuration type (``ch`` array of N_CH
+                                           ``ch_cfg_t``, ``glb`` of ``glb_cfg_t``)
+axi_req_t,       ot_pkg  struct            AXI4 write request and response types
 axi_rsp_t
-============== ======= ================= ==========================================
+================ ======= ================= ==========================================
 
 The top checks these at elaboration and stops on an illegal set.
 
 1.2 Top-level ports
 -------------------
 
-============== ===== ============== =============================================
-port           dir   type           meaning
-============== ===== ============== =============================================
-clk_i          in    logic          50 MHz clock
-rst_ni         in    logic          asynchronous assert, synchronous release by
-                                    the integrator
-rx_i           in    [N_CH-1:0]     raw, unsynchronized serial lines, idle high
-cfg_i          in    cfg_t          configuration, sampled on ``cfg_apply_i``
-cfg_apply_i    in    logic          one-clock request to take ``cfg_i``
-arm_i          in    logic          level: high = capture armed
-trig_o         out   logic          trigger output, from a flop
-axi_req_o      out   axi_req_t      AW, W, B-ready; every field from a flop
-axi_rsp_i      in    axi_rsp_t      AW-ready, W-ready, B channel
-wr_ptr_o       out   [31:0]         byte address after the last acknowledged
-                                    burst
-ovf_o          out   logic          sticky: a record was dropped (buffer full)
-bus_err_o      out   logic          sticky: SLVERR or DECERR seen
-busy_o         out   logic          capture armed, flushing or bursts in flight
-wrap_o         out   logic          sticky: the memory ring has wrapped
-done_o         out   logic          sticky: the capture stopped on its
-                                    ``post_count`` (section 7.2)
-trig_addr_o    out   [31:0]         byte address of the trigger record in
-                                    memory (section 8)
-trig_addr_valid_o out logic         ``trig_addr_o`` holds: the trigger
-                                    record's burst was acknowledged OKAY
-============== ===== ============== =============================================
+================= ===== ============== =============================================
+port              dir   type           meaning
+================= ===== ============== =============================================
+clk_i             in    logic          50 MHz clock
+rst_ni            in    logic          asynchronous assert, synchronous release by
+                                       the integrator
+rx_i              in    [N_CH-1:0]     raw, unsynchronized serial lines, idle high
+cfg_i             in    cfg_t          configuration, sampled on ``cfg_apply_i``
+cfg_apply_i       in    logic          one-clock request to take ``cfg_i``
+arm_i             in    logic          level: high = capture armed
+trig_o            out   logic          trigger output, from a flop
+axi_req_o         out   axi_req_t      AW, W, B-ready; every field from a flop
+axi_rsp_i         in    axi_rsp_t      AW-ready, W-ready, B channel
+wr_ptr_o          out   [31:0]         byte address after the last acknowledged
+                                       burst
+ovf_o             out   logic          sticky: a record was dropped (buffer full)
+bus_err_o         out   logic          sticky: SLVERR or DECERR seen
+busy_o            out   logic          capture armed, flushing or bursts in flight
+wrap_o            out   logic          sticky: the memory ring has wrapped
+done_o            out   logic          sticky: the capture stopped on its
+                                       ``post_count`` and its flush ended
+                                       (section 7.3)
+trig_addr_o       out   [31:0]         byte address of the trigger record in
+                                       memory (section 8)
+trig_addr_valid_o out   logic          ``trig_addr_o`` holds: the trigger
+                                       record's burst was acknowledged OKAY
+                                       (both from flops)
+================= ===== ============== =============================================
 
 ``cfg_i``, ``cfg_apply_i`` and ``arm_i`` are synchronous to ``clk_i``. Sticky
 flags clear when an arm takes effect (section 7).
@@ -103,16 +105,39 @@ Every unit is registered: a "cycle" is one ``clk_i`` period, and a value
 behaviour below is stated per cycle so that a cycle-based model reproduces the
 RTL bit for bit. A *tick* is a cycle in which the channel's ``tick`` flop is 1.
 
+1.4 Integration rules
+---------------------
+
+What the block relies on and the integrator provides:
+
+* ``rst_ni`` asserts asynchronously and is released synchronously to
+  ``clk_i`` (a reset synchronizer outside the block); every flop that matters
+  is reset, so nothing depends on power-up values.
+* ``cfg_i``, ``cfg_apply_i`` and ``arm_i`` come from flops clocked by
+  ``clk_i``. ``cfg_i`` is sampled in every cycle in which ``cfg_apply_i`` is
+  high, so it must be stable and complete in those cycles (a one-cycle apply
+  is the normal use). The global part is latched only at an arm: apply first,
+  then arm.
+* ``rx_i`` lines are asynchronous and idle high; an unused input is tied high
+  or its channel left disabled.
+* The AXI4 slave follows the AXI4 write rules: one B response per accepted
+  burst, in order for the single ID, never before the burst's last W beat.
+  ``ring_base`` and ``ring_size`` are multiples of 8 (bits 2:0 are ignored) and
+  ``ring_base + ring_size`` does not pass 2^32.
+* Timestamps wrap after 2^40 clocks (about 6.1 hours at 50 MHz); software that
+  captures longer unwraps them (section 6).
+
 2. Configuration
 ================
 
 2.1 Per-channel fields (``ch_cfg_t``, one per channel in ``cfg_t.ch``)
----------------------------------------------------------------------
+----------------------------------------------------------------------
 
 ================ ======= ======== ==================================================
 field            width   reset    meaning and out-of-range handling
 ================ ======= ======== ==================================================
-enable           1       0        0: receiver held in HUNT, no frames, no triggers
+enable           1       0        0: receiver only in its idle states (section
+                                  2.3), no frames, no triggers
 baud_inc         32      0        tick accumulator increment (section 3); bits
                                   ACC_W and up are ignored (cleared at adoption);
                                   an enabled channel whose low ACC_W bits are 0
@@ -134,7 +159,12 @@ idle_gap         8       0        idle bit times that mark the next frame ``gap`
 
 Clamping is applied when a channel adopts its configuration; the active copy
 holds legal values only. A channel with no ticks could never finish a frame,
-so ``enable`` with a zero increment reads as disabled.
+so ``enable`` with a zero increment reads as disabled. The clamp, one function
+of the pending channel part: ``baud_inc`` bits ACC_W and up cleared;
+``enable`` cleared when the remaining ``baud_inc`` is 0; ``data_bits``,
+``parity`` and ``pat_len`` mapped as in the table; every other field copied
+as it is (pattern and mask bits at and above ``data_bits``, the pattern of a
+channel with ``pat_len`` 0 and every field of a disabled channel included).
 
 2.2 Global fields (``glb_cfg_t``, ``cfg_t.glb``)
 ------------------------------------------------
@@ -172,7 +202,8 @@ A channel is at an **idle point** in every cycle in which no frame is in
 progress: receiver in HUNT (whatever the line level), BREAK_WAIT or
 LINE_WAIT, and every cycle of a disabled channel (whose receiver is always in
 one of those states). A channel *adopts* in any cycle in which its pending
-flag is set and it is at an idle point. In that cycle it copies the pending
+flag is set and it is at an idle point (or in any cycle when the settings
+are unchanged, below). In that cycle it copies the pending
 channel part (clamped) into its active configuration and clears its flag;
 the new settings are used from the next cycle on. An idle channel therefore
 runs on the new settings from cycle *a+2*. A channel in a frame finishes that
@@ -180,11 +211,24 @@ frame under the old settings. An apply in the same cycle as an adoption
 leaves the flag set, so the channel adopts the newer copy at its next idle
 point.
 
-* **Adoption wins over a start.** In an adoption cycle the receiver does not
-  leave HUNT; if the line is still low in the next cycle the frame starts
-  then, under the new settings (its timestamp is the latched edge, section
-  4.4, so it is not moved). A frame therefore starts and ends under one set
-  of settings.
+Per cycle, with ``pend`` the channel's pending flag, ``idle`` the receiver's
+state in this cycle being HUNT, BREAK_WAIT or LINE_WAIT, and ``same`` the
+clamped pending part being equal to the active configuration in every field
+and bit::
+
+    adopt  = pend & (idle | same)    the flag clears (adopt_o)
+    change = adopt & !same           the active copy loads, the trigger
+                                     history clears, the receiver stays
+                                     out of START
+
+So an adoption that changes the settings happens only at an idle point.
+
+* **Adoption wins over a start.** In a cycle with ``change`` the receiver
+  does not leave HUNT; if the line is still low in the next cycle the frame
+  starts then, under the new settings (its timestamp is the latched edge,
+  section 4.4, so it is not moved). A frame therefore starts and ends under
+  one set of settings. An unchanged adoption does not hold the receiver: a
+  start in that cycle goes ahead.
 * An adoption in BREAK_WAIT or LINE_WAIT leaves the receiver in that state:
   it creates no record, and "one break record, then none until the line
   idles" still holds, counted in the new bit time from then on.
@@ -200,7 +244,7 @@ The global part is taken from the pending copy when an arm takes effect
 (section 7) and held until the next one.
 
 3. Tick generator (``ot_tick_gen``)
-==================================
+===================================
 
 A fractional phase accumulator: ``acc`` is ACC_W bits, reset 0. Every cycle
 
@@ -257,25 +301,37 @@ resets to 3 and ``line`` (the filtered output) to 1. On a tick::
     cnt  <= cnt_next
     line <= (cnt_next == 3) ? 1 : (cnt_next == 0) ? 0 : line
 
-Off ticks both hold. From a saturated count a flip needs three net samples of
-the new level, so a pulse shorter than two tick periods (sampled at most
-twice) never flips ``line``: this is target 3 by construction. Both edge
-polarities are delayed by the same three ticks, so bit centres are preserved.
+Off ticks both hold. A flip needs three net samples of the new level since
+the last flip, so a pulse shorter than two tick periods (sampled at most
+twice) never flips ``line`` by itself: such a pulse on an idle line never
+starts a frame (the first half of target 3). On a clean line both edge
+polarities flip ``line`` on the third tick sample of the new level, so bit
+centres are preserved. A pulse next to a real edge does move that edge's flip:
+up to four ticks later (a pulse of the old level in the first samples of the
+new bit) or two earlier (a pulse of the new level just before the edge). At
+OVERSAMPLE = 16 the sample point, eight ticks from either edge, absorbs that;
+at OVERSAMPLE = 8 it would not, and the receiver takes its bit values from
+the synchronized line instead (section 4.3, "Sampling at OVERSAMPLE = 8").
 
 4.3 Receiver (``ot_uart_rx``)
 ----------------------------
 
 The receiver sees the filtered ``line`` (the flop's value in the current cycle,
 i.e. before any update made by this cycle's tick) and counts ticks with
-``tcnt``. Let OS = OVERSAMPLE and HALF = OS/2; NB = data_bits (5..9).
+``tcnt``. Let OS = OVERSAMPLE and HALF = OS/2; NB = data_bits (5..9). The
+**sample value** ``bv`` is what the start re-qualification and every data,
+parity and stop sample read: ``bv = line`` at OS = 16, the majority vote of
+the synchronized line at OS = 8 (defined below, "Sampling at OVERSAMPLE =
+8"). Start detection, LINE_WAIT, BREAK_WAIT and the idle-gap count read
+``line`` at both.
 
 ::
 
                     enable & line==0
-          +------+ -----------------> +-------+  tick & tcnt==HALF-1 & line==1
+          +------+ -----------------> +-------+  tick & tcnt==HALF-1 & bv==1
    reset->| HUNT |                    | START |------------------------------+
           +------+ <------------------+-------+   (false start: no record)   |
-            ^  ^                          | tick & tcnt==HALF-1 & line==0    |
+            ^  ^                          | tick & tcnt==HALF-1 & bv==0      |
             |  |                          v                                  |
             |  |   tick & tcnt==OS-1  +------+   NB bits sampled            |
             |  |   (sample bit i)     | DATA |--------+                     |
@@ -294,35 +350,37 @@ i.e. before any update made by this cycle's tick) and counts ticks with
             +--------------------------------------------------------------+
 
 (Not drawn: a frame completing with its last stop sample 0 goes to
-LINE_WAIT, which returns to HUNT once the line is high.)
+LINE_WAIT, which returns to HUNT once the line is high; a disabled receiver
+in HUNT with the line low goes to LINE_WAIT as well.)
 
 Per cycle, in each state:
 
 HUNT
   ``tcnt <= 0``. If ``enable`` and ``line == 0`` and this is not an adoption
-  cycle (section 2.3): go to START. A tick in this cycle is not counted. If
+  cycle (section 2.3): go to START, with ``tcnt <= 0`` at OS = 16 and
+  ``tcnt <= lead`` at OS = 8 (below). A tick in this cycle is not counted. If
   ``enable == 0`` and ``line == 0``: go to LINE_WAIT, so that a channel
   enabled while its line is low starts its first frame on a real falling
   edge, never on the middle of a low stretch.
 
 START
-  On a tick: if ``tcnt == HALF-1`` then, if ``line == 0``, go to DATA with
+  On a tick: if ``tcnt == HALF-1`` then, if ``bv == 0``, go to DATA with
   ``tcnt <= 0`` and bit index 0; else **false start**: back to HUNT, nothing
   is recorded, no trigger, no history change. Otherwise ``tcnt++``.
 
 DATA
-  On a tick with ``tcnt == OS-1``: sample ``line`` as data bit *i* (LSB
+  On a tick with ``tcnt == OS-1``: sample ``bv`` as data bit *i* (LSB
   first), ``tcnt <= 0``; after bit NB-1 go to PARITY if parity is enabled,
   else to STOP1. Other ticks: ``tcnt++``.
 
 PARITY
-  On a tick with ``tcnt == OS-1``: sample the parity bit, ``tcnt <= 0``, go to
+  On a tick with ``tcnt == OS-1``: sample ``bv`` as the parity bit, ``tcnt <= 0``, go to
   STOP1. Even parity: data bits plus parity bit hold an even number of ones;
   odd: an odd number. A mismatch is a **parity error**.
 
 STOP1
   On a tick with ``tcnt == OS-1``: this cycle is the **stop strobe**. The
-  stop sample is ``line``. Classification in the strobe cycle:
+  stop sample is ``bv``. Classification in the strobe cycle:
 
   * **break**: every data bit 0, the parity bit (if any) 0, and the stop
     sample 0. A break has ``data = 0`` and neither error flag.
@@ -334,14 +392,15 @@ STOP1
   it was 0.
 
 STOP2
-  On a tick with ``tcnt == OS-1``: a 0 sample sets the framing error; the
-  frame is complete → HUNT if this sample was 1, LINE_WAIT if it was 0.
+  On a tick with ``tcnt == OS-1``: the sample is ``bv``; a 0 sets the
+  framing error; the frame is complete → HUNT if this sample was 1, LINE_WAIT if it was 0.
 
 LINE_WAIT
-  ``tcnt <= 0``; in the first cycle with ``line == 1`` go to HUNT. A stop bit
-  that is still low at its sample would otherwise be taken for the next start
-  bit and give a record that no start edge began; after a framing error the
-  receiver resynchronizes on the next start edge instead.
+  ``tcnt <= 0``; in the first cycle with ``line == 1`` go to HUNT (enabled
+  or not). A stop bit that is still low at its sample would otherwise be
+  taken for the next start bit and give a record that no start edge began;
+  after a framing error the receiver resynchronizes on the next start edge
+  instead.
 
 BREAK_WAIT
   On a tick: if ``line == 1``, ``tcnt++``, and when ``tcnt == OS-1`` go to
@@ -350,17 +409,81 @@ BREAK_WAIT
   record however long it lasts.
 
 Sampling points, in ticks counted from the HUNT→START cycle (the filtered
-start edge); ``k`` = bit index from 0::
+start edge; tick 1 is the first tick after that cycle); ``k`` = bit index
+from 0::
 
-  ============================ =================== ==================
+  ============================ =================== ======================
   sample                       OVERSAMPLE = 16     OVERSAMPLE = 8
-  ============================ =================== ==================
-  start re-qualification       tick 8              tick 4
-  data bit k                   tick 24 + 16k       tick 12 + 8k
-  parity (if any)              tick 24 + 16 NB     tick 12 + 8 NB
+  ============================ =================== ======================
+  start re-qualification       tick 8              tick 4 - lead
+  data bit k                   tick 24 + 16k       tick 12 + 8k - lead
+  parity (if any)              tick 24 + 16 NB     tick 12 + 8 NB - lead
   first stop (stop strobe)     previous + 16       previous + 8
   second stop                  strobe + 16         strobe + 8
-  ============================ =================== ==================
+  ============================ =================== ======================
+
+**Sampling at OVERSAMPLE = 8.** A bit is eight ticks, and a pulse under two
+ticks next to an edge moves the filter's flip by up to four (section 4.2): a
+sample of ``line`` at a fixed distance from the flip can then land in the
+neighbouring bit. At OS = 8 the receiver therefore anchors the bit timing
+at the raw start edge and votes each sample from the synchronized line. Two
+registers, updated on every tick in every state, also in the HUNT→START
+cycle (reset values in brackets):
+
+* ``hist[3:0]`` (``4'b1111``): the four previous tick samples of ``sync``,
+  ``hist[0]`` the newest. On a tick: ``hist <= {hist[2:0], sync}``.
+* ``age`` (3 bits, 4): ticks since the raw start edge, saturating at 4. On a
+  tick: ``age <= 0`` if ``sync == 0`` and ``hist[2:0] == 3'b111`` (the first
+  low sample after three high ones), else ``age <= min(age + 1, 4)``.
+
+In every cycle::
+
+    bv   = majority(sync, hist[0], hist[1], hist[2], hist[3])   (1: three or more ones)
+    lead = min(age, 4) - 2                                      (read in the HUNT→START cycle)
+
+``bv`` is read only on sample ticks; there it votes the tick sample of that
+cycle and the four before it. ``age`` is at least 2 in every HUNT→START cycle
+(the filter needs three low samples after the last three high ones), so
+``lead`` is 0, 1 or 2: it moves every sample of the frame ``lead`` ticks
+earlier. With *E* the last tick before the HUNT→START cycle (the filter's
+flip, for a frame that starts at once), the samples are placed for a raw
+start edge at tick ``E - 2 - lead = max(A, E - 4)``, where *A* is the tick of
+the first low sample after the last three high ones. *A* is right when a
+high pulse inside the start bit delays the flip, and early when a low pulse
+lies just before the edge; ``E - 4`` bounds how early.
+
+Timing, for a start bit whose first low tick sample is tick *a* (the edge
+lies between ticks *a*-1 and *a*), a clean line at the nominal rate, and
+position *m* = 0 for the start bit, 1..NB for the data bits, then parity and
+stops (each bit's samples are ticks ``a+8m`` to ``a+8m+7``, its indices 0 to
+7): the filter flips on tick ``a+2``, the HUNT→START cycle follows it,
+``age == 2`` and ``lead == 0``::
+
+  ================= ====================== ==================================
+  position m        sample tick            voted samples
+  ================= ====================== ==================================
+  0 (start)         a + 6                  a+2 .. a+6 (indices 2..6)
+  m = 1..           a + 8m + 6             a+8m+2 .. a+8m+6 (indices 2..6)
+  ================= ====================== ==================================
+
+Margins derived from it, in ticks, for one pulse of one or two tick samples
+per frame (either level):
+
+* In a bit: the pulse replaces at most two of the five votes, so the bit
+  value holds while the bit's own samples fill indices 2..6, i.e. with its
+  leading edge up to 2 ticks late and its trailing edge up to 1 tick early;
+  with the pulse outside the five, the window may move by -4..+3 ticks.
+* At the start edge: the pulse moves the estimated edge by -3..+2 ticks
+  (the filter's flip alone would move by -2..+4), inside the -4..+3 the
+  data windows allow, one tick to spare each way.
+* On a clean line the vote across one edge equals its middle sample (index
+  4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
+  single sample placed there.
+
+At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
+exists. At both, break, framing and parity use the same ``bv`` of each
+position; the stop strobe is the tick on which the first stop ``bv`` is
+taken.
 
 Data is LSB aligned in the record: bit k of the frame is bit k of ``data``;
 bits NB..8 are 0.
@@ -416,26 +539,45 @@ drops a record the packer granted just before the arm.
 ----------------
 
 The receiver holds each completed frame (``frame_t``: ts, data, parity_err,
-framing_err, brk, trigger, gap) on ``frame_valid`` / ``frame_ready`` until
-the packer takes it (``frame_valid && frame_ready`` in a cycle). The next
-frame of a channel completes at least 6.5 bit times later, so the packer's
-round robin (at most N_CH cycles) always drains in time; the receiver asserts
-that a completing frame never finds ``frame_valid`` still high.
+framing_err, brk, trigger, gap, capt) on ``frame_valid`` / ``frame_ready``
+until the packer takes it (``frame_valid && frame_ready`` in a cycle). The
+next frame of a channel completes at least 6.5 bit times later, so the
+packer's round robin (at most N_CH cycles) always drains in time; the
+receiver asserts that a completing frame never finds ``frame_valid`` still
+high.
 
-The ``trigger`` field is the channel's ``hit`` in the frame's stop strobe
-cycle (section 5), registered by the receiver.
+The ``trigger`` field is the receiver's ``hit`` input (the matcher's hit
+gated with the controller's ``fire``, section 5.3) in the frame's stop strobe
+cycle. The ``capt`` field is 1 when the stop strobe came in a cycle with
+``capture`` high (section 7.3). For a frame that completes on its second stop
+bit both are taken in the strobe cycle and held in a flop until completion;
+a ``ts_clear`` cycle clears the held ``capt`` (the frame is dropped anyway).
+A frame dropped under section 4.4 has no strobe, so it never has ``capt``.
+
+**Idle and in flight.** ``idle`` is 1 in every cycle with the receiver in
+HUNT, BREAK_WAIT or LINE_WAIT (section 2.3), whatever the line level.
+``inflight`` is combinational from flops::
+
+    inflight = (state == STOP2 && held capt) || (frame_valid && frame.capt)
+
+so it is 0 in the strobe cycle itself, 1 from the next cycle while a
+captured two-stop frame waits for its second stop sample and while a
+completed captured frame waits for the packer, and 0 again in the cycle
+after the packer's grant (or after a ``ts_clear`` cycle).
 
 5. Trigger
 ==========
 
 5.1 Matcher (``ot_trig_match``), per channel
-------------------------------------------
+--------------------------------------------
 
 The matcher keeps the data of the last three **good** frames (no parity
 error, no framing error including the second stop bit, not a break) with a
 valid bit each: h0 newest, h1, h2. At each frame completion: a good frame
 shifts in (h2 ← h1 ← h0 ← data); any other frame clears all valid bits.
-Adoption of a configuration and reset clear them too.
+An adoption that changes the settings (section 2.3) and reset clear them
+too, and drop a registered compare result; an unchanged adoption touches
+neither.
 
 With L = pat_len (clamped, 0..4), byte i of the pattern (i = 0 first in time)
 is compared with the frame L-1-i places back, the current frame last::
@@ -471,8 +613,9 @@ clears the history but neither delays nor retracts the trigger.
 5.2 Latency
 -----------
 
-``ot_capture_ctrl`` ORs the channels' ``hit``, gates with the armed state and
-registers ``trig_o``. ``trig_o`` rises exactly **one clock after the stop
+``ot_capture_ctrl`` ORs the channels' ``hit``, gates with ``capture`` and the
+``fire`` flop (section 5.3) and registers ``trig_o``; nothing on that path
+depends on the event count in the strobe cycle. ``trig_o`` rises exactly **one clock after the stop
 strobe**, for every channel, pattern and error condition::
 
     clk        _|~|_|~|_|~|_|~|_|~|_
@@ -485,7 +628,7 @@ The requirement's limit is 3 clocks, fixed. The top-level test measures the
 delay from the model's strobe, not from a signal of the design.
 
 5.3 Output modes and the n-th event
-----------------------------------
+-----------------------------------
 
 A **trigger event** is a cycle with some channel's ``hit``, ``arm_i`` high and
 the controller in PRETRIG or TRIGGERED (several channels' hits in one cycle are
@@ -497,9 +640,33 @@ same for every count: the strobe-cycle path is ``hit & fire`` into the
 ``trig_o`` flop. The first firing event moves the controller to TRIGGERED.
 
 * LEVEL: ``trig_o_next = firing event | (trig_o & arm_i)``: rises at the
-  n-th event after arm and holds until ``arm_i`` falls.
+  n-th event after arm and holds until ``arm_i`` falls (also after the
+  capture stopped on its ``post_count``, section 7.3, while ``arm_i`` stays
+  high).
 * PULSE: ``trig_o_next = firing event``: one clock for the n-th event and
   each one after it.
+
+Cycle rules. ``capture = (state is PRETRIG or TRIGGERED) & arm_i``; ``event =
+capture & (OR of all hit)``. The controller keeps ``evt_left`` (16 bits,
+events still to come before the firing one) and the flop ``fire``, both reset
+0:
+
+* In the cycle in which an arm takes effect: ``evt_left <= max(n, 1) - 1``
+  and ``fire <= (n <= 1)``, with n the ``trig_count`` being latched (the
+  pending copy's). No event can fall in that cycle (the state is IDLE or
+  HALTED).
+* In any other cycle with ``event & !fire``: ``evt_left <= evt_left - 1``
+  and ``fire <= (evt_left == 1)``.
+* Otherwise both hold. Once set, ``fire`` stays set until the next arm takes
+  effect (it never falls within a capture); the count stops.
+
+A **firing event** is ``event & fire``; the first one moves PRETRIG to
+TRIGGERED. The controller's ``fire_o = fire & capture`` goes to every channel;
+a frame's ``trigger`` field is ``hit & fire_o`` in its stop strobe cycle, so
+a record is flagged exactly when its hit was part of a firing event. So with
+n = 2 the first event (one cycle, possibly several channels) only decrements
+the count; ``trig_o`` rises one clock after the strobe of the second event,
+whatever the count, channel or pattern.
 
 A record carries the ``trigger`` flag when its frame's ``hit`` was part of a
 firing event. The earlier events of a count (the first n-1) leave no mark in
@@ -519,13 +686,14 @@ set:
 ======= ============ ===========================================================
 bits    field        meaning
 ======= ============ ===========================================================
-39:0    timestamp    clock count of the start edge since arm (section 4.4)
+39:0    timestamp    clock count of the start edge since arm, modulo 2^40
+                     (section 4.4)
 48:40   data         received data bits, LSB aligned, unused upper bits 0
 51:49   channel      channel number
 52      parity_err   parity bit wrong
 53      framing_err  a stop bit sampled low (not a break)
 54      break        break record (data 0)
-55      trigger      frame met an enabled trigger condition while armed
+55      trigger      frame's hit was part of a firing event (section 5.3)
 56      lost         one or more records were dropped just before this one
 57      gap          frame follows an idle gap of at least ``idle_gap`` bit times
 60:58   lost_count   records dropped before this one, saturating at 7
@@ -533,7 +701,7 @@ bits    field        meaning
 ======= ============ ===========================================================
 
 6.2 Packer (``ot_rec_pack``)
----------------------------
+----------------------------
 
 A round-robin arbiter over the N_CH ``frame_valid`` requests grants one per
 cycle (``frame_ready`` is the grant, combinational); the pointer moves past
@@ -542,11 +710,25 @@ channel number, frame fields, lost fields 0) and pushes it to the ring one
 cycle after the grant. Each request is served within N_CH cycles (asserted).
 Per-channel order is arrival order, which is timestamp order.
 
+With the record the packer pushes ``push_capt``: the granted frame's
+``capt`` bit, registered with the record and high only with ``push``. It is
+not part of the record; the buffer uses it in FLUSH (section 7.1) and the
+controller counts it as a frame still in flight (section 7.3).
+
+**Timestamp order across the wrap.** The counter and the record field wrap
+at 2^40 (about 6.1 hours at 50 MHz). Timestamp order is order modulo 2^40:
+for two consecutive records a, b of one channel, b started
+``(b.ts - a.ts) mod 2^40`` clocks after a. A reader recovers the full time by
+adding 2^40 each time a channel's timestamp is smaller than that channel's
+previous one, which is exact while one channel's consecutive start edges are
+less than 2^40 clocks apart. Records of different channels are in memory in
+packing order, not in timestamp order.
+
 7. Capture buffer and controller
 ================================
 
 7.1 Buffer (``ot_rec_ring`` on ``ot_ram_1r1w``)
-----------------------------------------------
+-----------------------------------------------
 
 2 x PRE_DEPTH entries of 64 bits (64 x 64 = 4,096 bits by default, exactly
 the on-chip array limit), in flops behind ``ot_ram_1r1w`` (one write port; one read port whose
@@ -558,8 +740,12 @@ not yet acknowledged on the bus). ``held = wp - cp``, ``avail = wp - rp``.
 =============== =============================================================
 state           on a push from the packer
 =============== =============================================================
-IDLE, FLUSH,    discarded (not a loss)
-HALTED
+IDLE, HALTED,   discarded (not a loss)
+FLUSH after
+the count
+FLUSH after a   a push with ``push_capt`` is taken as in TRIGGERED (written,
+disarm          or dropped when the buffer is full); one without it is
+                discarded (not a loss)
 PRETRIG         if ``pre_depth == 0``: discarded. Else written; if ``held``
                 was already ``pre_depth`` the oldest is discarded
                 (``rp`` and ``cp`` advance by one, not a loss). The writer
@@ -572,52 +758,67 @@ TRIGGERED       written if ``held < 2 x PRE_DEPTH``; else **dropped**: the drop 
 
 So before the trigger the ring keeps the newest ``pre_depth`` records; after
 it, the remaining 2 x PRE_DEPTH - pre_depth entries (at least PRE_DEPTH) are
-elasticity for memory stalls. Drops just before a disarm show only in
-``ovf_o``: the records that would carry ``lost`` arrive in FLUSH and are not
-kept. ``cp`` advances by a burst's length on its OKAY response.
+elasticity for memory stalls. Drops just before the end of a capture may show
+only in ``ovf_o``: the next record, which would carry ``lost``, may be one
+that is not taken. ``cp`` advances by a burst's length on its OKAY response.
 Arming clears all pointers, the drop count and ``ovf_o``.
 
+Signals, per cycle (the ring's ports, section 12): a push is **taken** when
+``push & (store | (flush_capt & push_capt))``; ``store`` is the controller's
+PRETRIG-or-TRIGGERED-outside-``ts_clear`` signal, ``flush_capt`` its
+FLUSH-after-a-disarm signal (section 7.3); ``pretrig`` selects the PRETRIG
+rule, otherwise a taken push follows the TRIGGERED rule. ``stored`` is high
+in a cycle in which a taken push is written into the buffer (not when it is
+discarded for ``pre_depth == 0`` or dropped for a full buffer), and
+``stored_trig`` is that record's ``trigger`` bit (bit 55) with ``stored``;
+``dropped_trig`` is the ``trigger`` bit of a taken push dropped for a full
+buffer; all three are combinational, for the controller's post-trigger count.
+
 7.2 Controller (``ot_capture_ctrl``)
------------------------------------
+------------------------------------
 
 An **arm request** is a rising edge of ``arm_i`` (``arm_i`` high, its
 registered copy low), remembered while ``arm_i`` stays high. It **takes
 effect** in a cycle in which it is pending, the state is IDLE or HALTED and the
 writer has nothing outstanding. At the end of that cycle: ``ts <= 0``, the
 buffer and the writer restart (address at ``ring_base``, ``wr_ptr_o =
-ring_base``), ``ovf_o``, ``bus_err_o`` and ``wrap_o`` clear, the global
-configuration is latched from the pending copy, and the state becomes
-PRETRIG. An arm request that comes during FLUSH waits until the flush is
+ring_base``), ``ovf_o``, ``bus_err_o``, ``wrap_o``, ``done_o``,
+``trig_addr_o`` and ``trig_addr_valid_o`` clear, the event and post-trigger
+counts restart (sections 5.3, 7.3), the global configuration is latched from
+the pending copy, and the state becomes PRETRIG. An arm request that comes during FLUSH waits until the flush is
 done. An arm request still pending when the controller halts is dropped:
 after a bus error only a new rising edge of ``arm_i`` re-arms, so a request
 made before the error cannot clear ``bus_err_o`` behind the host's back.
 
 ::
 
-           arm takes effect                 trigger event
+           arm takes effect                 firing event
    IDLE ----------------------> PRETRIG -------------------> TRIGGERED
     ^  ^                          |                             |
-    |  +--- arm_i low (discard) --+                             | arm_i low
+    |  +--- arm_i low (discard) --+                             | count complete
+    |                                                           | or arm_i low
     |                                                           v
-    +------- (buffer empty or no ring) & writer idle ------ FLUSH
+    +---- writer idle & (no ring | buffer empty & ----------- FLUSH
+          (count complete | nothing in flight))
    HALTED <--- SLVERR/DECERR response (from TRIGGERED or FLUSH)
    HALTED --- arm takes effect (new rising edge) ---> PRETRIG
 
 * ``ts`` increments every cycle in every state and wraps at 2^40.
 * PRETRIG: records kept in the pre-trigger ring; nothing is written to memory.
-* TRIGGERED: entered at the end of the first trigger-event cycle; every record
-  pushed from the next cycle on is post-trigger. The writer drains the buffer.
-* FLUSH: ``arm_i`` fell after the trigger; no new records (also none of a
-  frame completing after the disarm, even one whose first stop bit fired the
-  trigger before its second); the writer empties the buffer with bursts
-  shorter than BURST_LEN where needed; then IDLE. With ``ring_size`` below 8
-  nothing can be written: FLUSH ends once the writer is idle and the buffer
-  is discarded.
+* TRIGGERED: entered at the end of the first firing-event cycle (section
+  5.3); every record pushed from the next cycle on is post-trigger. The
+  writer drains the buffer.
+* FLUSH: ``arm_i`` fell after the trigger, or the post-trigger count is
+  complete (section 7.3). After a disarm only frames captured before it are
+  still taken; after the count nothing is. The writer empties the buffer with
+  bursts shorter than BURST_LEN where needed; then IDLE. With ``ring_size``
+  below 8 nothing can be written: FLUSH ends once the writer is idle and the
+  buffer is discarded.
 * HALTED: no new records and no new bursts; bursts already issued complete.
 * ``busy_o = (state in PRETRIG, TRIGGERED, FLUSH) | writer not idle``.
 
 7.3 End of a capture, frames in flight
--------------------------------------
+--------------------------------------
 
 A capture ends in one of three ways, and ``done_o`` / ``bus_err_o`` tell the
 host which (both clear at the next arm):
@@ -641,22 +842,74 @@ two-stop frame whose first stop bit fired the trigger is therefore stored even
 if ``arm_i`` falls before its second stop bit. The flush does not end while
 any such frame is still on its way (in the receiver, waiting for the packer,
 or in the packer's register): each channel reports it as ``inflight``, the
-packer as ``push_capt``.
+packer as ``push_capt``. A channel's ``inflight`` must be high from the cycle
+after the frame's stop strobe through the cycle of its grant, and the
+packer's ``push_capt`` is high in the cycle after the grant, the cycle in
+which the buffer takes the record; so a captured frame is seen in flight in
+every cycle from the one after its strobe until it is in the buffer.
 
-**post_count.** In TRIGGERED the controller counts the records written into
+**post_count.** In TRIGGERED and in FLUSH the controller counts the records written into
 the buffer after the trigger record (section 5.3; records stored between the
 trigger event and the trigger record, other channels' frames that completed
 first, count as neither). When ``post_count`` (non-zero) records have been
 written after it, the capture stops: from the next cycle nothing more is
-stored, the writer empties the buffer (as in FLUSH), ``done_o`` sets, and the
-controller returns to IDLE. A record dropped for a full buffer is not a stored
+stored, the writer empties the buffer (in FLUSH), and when the flush ends the
+controller returns to IDLE and ``done_o`` sets. A record dropped for a full buffer is not a stored
 record and does not count. Memory then holds, in order, the records stored
 before the trigger record, the trigger record and ``post_count`` records; when
 that total fits the memory ring (``ring_size / 8`` records), none is
 overwritten. ``arm_i`` may stay high: a new capture needs a new rising edge.
 
+**Cycle rules.** The controller's flops for the end of a capture, all reset 0
+and all cleared (``post_left`` loaded) in the cycle in which an arm takes
+effect:
+
+* ``trig_seen``: the trigger record has been taken. Sets at the end of the
+  first cycle in TRIGGERED or FLUSH with ``stored_trig | dropped_trig``
+  (section 7.1). The trigger record is therefore the first record with its
+  ``trigger`` bit that the buffer takes, written or dropped for a full buffer.
+  A dropped one (possible only when more records than the buffer's free
+  entries complete between the trigger event and the trigger frame's push,
+  e.g. at PRE_DEPTH 1 with several channels) still starts the count, so the
+  capture ends on its count; ``trig_lost`` (combinational: that drop, in that
+  first cycle) tells the writer, whose ``trig_addr_valid_o`` then stays low
+  for the capture, and ``ovf_o`` and the next record's ``lost`` show the drop.
+* ``post_left`` (32 bits): loaded with the ``post_count`` being latched at
+  arm; decrements by one at the end of each cycle with ``stored & trig_seen``
+  and ``post_left != 0`` (the trigger record's own cycle does not count: in
+  it ``trig_seen`` is still 0). With ``post_count = 0`` it stays 0: no limit.
+* **count complete** (combinational) in a cycle in TRIGGERED or FLUSH with
+  ``stored & trig_seen & post_left == 1``: the record written in that cycle
+  is the ``post_count``-th after the trigger record.
+* ``stop``: sets at the end of a count-complete cycle; holds until the next
+  arm.
+* ``done`` (``done_o``): sets at the end of the cycle in which FLUSH goes to
+  IDLE with ``stop`` set; holds until the next arm. It is never set by a
+  disarm alone, and never after a bus error (HALTED is left only by an arm).
+
+Controller outputs, per cycle: ``capture = (PRETRIG or TRIGGERED) & arm_i``;
+``store = (PRETRIG or TRIGGERED) & !ts_clear``; ``flush_capt = FLUSH &
+!stop``. So in the cycle after count complete nothing is taken.
+
+Transitions, in priority order:
+
+* TRIGGERED: bus error (``bus_err_i``) -> HALTED; else count complete ->
+  FLUSH (``stop`` sets); else ``arm_i`` low -> FLUSH.
+* FLUSH: bus error -> HALTED; else -> IDLE when the writer is idle and
+  either ``ring_size`` is below 8, or the buffer is empty and (``stop`` is
+  set or no captured frame is in flight: every channel's ``inflight`` low
+  and the packer's ``push_capt`` low). A count completing in FLUSH (after a
+  disarm) sets ``stop`` and the capture ends on its count: ``done_o`` sets
+  when the flush ends.
+
+After a disarm the count goes on in FLUSH, so with pre-trigger records + 1 +
+``post_count`` no larger than the memory ring memory never holds more than
+those records, however the capture ends. Frames still in flight when
+``stop`` sets are not taken; one still waiting for the packer at the next arm
+is discarded by ``ts_clear`` (section 4.4).
+
 8. AXI4 writer (``ot_axi_writer``)
-=================================
+==================================
 
 * 64-bit data, AWSIZE 3 (8 bytes), AWBURST INCR, WSTRB all ones, AWLOCK 0;
   AWID, AWCACHE and AWPROT from the parameters AW_ID, AW_CACHE and AW_PROT. All ``axi_req_o`` fields come from flops;
@@ -695,8 +948,33 @@ overwritten. ``arm_i`` may stay high: a new capture needs a new rising edge.
   ``trig_addr_valid_o`` sets when that beat's burst has its OKAY (or EXOKAY)
   response; after an error response for that burst it never sets. Both hold
   until the next arm.
-* ``arm_i`` reaches the writer only through registered signals: the
-  configuration pass-through of the arm cycle carries ``ring_base`` alone.
+  Cycle rules: the W beats of a capture go out in ring order, so the
+  writer keeps the address of the next W beat: ``ring_base`` for the first
+  beat after an arm, then +8 per beat accepted (WVALID & WREADY), back to
+  ``ring_base`` after the beat at ``ring_base + ring_size - 8``. A flop
+  ``trig_found`` (reset 0, cleared at arm) sets at the end of the first cycle
+  of the capture in which a beat with bit 55 set is accepted; in that cycle
+  ``trig_addr_o`` loads that beat's address (``trig_addr_o`` is 0 from reset
+  and from an arm until then). It also sets, with no address, in a cycle
+  with the controller's ``trig_lost`` (input ``trig_lost_i``): the trigger
+  record was dropped, and a later flagged beat is not it. The writer counts the bursts whose last beat
+  was accepted and whose response has not come, so it knows which response
+  belongs to the burst holding that beat; ``trig_addr_valid_o`` (reset 0,
+  cleared at arm) sets at the end of the cycle of that response if it
+  commits the burst: OKAY or EXOKAY, and no error response earlier in this
+  capture (the same condition that moves ``wr_ptr_o`` over the burst, so
+  ``trig_addr_valid_o`` and that ``wr_ptr_o`` update show in the same
+  cycle). After an error response (for that burst or an earlier one) it
+  stays 0 until the next arm.
+* ``arm_i`` reaches the writer's issue decision only through flops: the
+  issue and burst-limit logic use the latched ``ring_size`` and
+  ``flush_timeout``, and ``start_i`` is not part of the issue condition (an
+  arm takes effect only in IDLE or HALTED, where ``drain_i`` is low). The
+  configuration pass-through of the arm cycle carries ``ring_base`` alone,
+  so that ``wr_ptr_o`` is ``ring_base`` from the cycle after the arm.
+* AW_ID (default 0), AW_CACHE (default 4'b0011: normal non-cacheable
+  bufferable, the usual attribute of memory writes) and AW_PROT (default
+  3'b000: unprivileged, secure, data) are fixed for every burst.
 
 9. Bad input
 ============
@@ -716,6 +994,10 @@ SLVERR / DECERR                ``bus_err_o``, halt at a burst boundary      writ
 data_bits outside 5..9,        clamped; parity code 3 is none;              configuration
 pat_len > 4, pre_depth >       pat_len 4; pre_depth PRE_DEPTH
 PRE_DEPTH
+pre-trigger + 1 + post_count   oldest records overwritten (``wrap_o``);     writer
+larger than the memory ring    not checked
+fewer than trig_count events   no trigger: the ring keeps the newest        controller
+                               ``pre_depth`` records, nothing is written
 reset in operation             every unit returns to its reset state         all
 ============================== ============================================ ===========
 
@@ -725,9 +1007,17 @@ reset in operation             every unit returns to its reset state         all
 * A configuration change takes effect on each channel only at its next idle
   point.
 * No record is ever written half-formed: a record is one beat, written whole.
-* Records reach memory in timestamp order per channel.
+* Records reach memory in timestamp order per channel, order modulo 2^40
+  across the counter wrap (section 6.2).
 * After a slave error the master stops at a burst boundary.
 * Memory below ``wr_ptr_o`` holds only acknowledged records.
+* Nothing is stored after the post-trigger count completes; ``done_o`` sets
+  only after it.
+* ``trig_addr_valid_o`` sets only on the OKAY response that commits the
+  burst holding the trigger record.
+* A flush after a disarm never ends while a captured frame is in flight.
+* ``fire`` never falls within a capture; ``trig_o`` rises only one clock
+  after a firing event.
 
 11. Targets and how they are measured
 =====================================
@@ -737,7 +1027,8 @@ target  figure (the requirement's)                              measured by
 ======= ======================================================= =====================
 T1      ``trig_o`` rises no more than 3 clocks after the        top-level test against
         first-stop-bit sample strobe of a matching frame, the   the model's strobe
-        same delay for every channel and pattern                (``make test``)
+        same delay for every channel and pattern (and every     (``make test``)
+        ``trig_count``: one clock, section 5.2)
 T2      16x oversampling, 8 data bits, 2 stop bits, sender off  2,000 random frames
         by ±2%: zero byte errors                                per channel and offset
                                                                 (``make test``)
@@ -774,7 +1065,7 @@ and burst length below. Widths in brackets; one bit where none is given.
 
 ``ot_uart_rx #(OVERSAMPLE = 16)``
   in ``tick_i``, ``line_i`` (filtered), ``sync_i`` (synchronized, unfiltered,
-  for the timestamp), ``ts_i[40]``, ``ts_clear_i`` (the controller's
+  for the timestamp and, at OVERSAMPLE 8, the sample vote), ``ts_i[40]``, ``ts_clear_i`` (the controller's
   ``ts_clear_o``, section 4.4), ``cfg_i`` (``ch_cfg_t``, active, already
   clamped), ``hit_i`` (the matcher's hit gated with the controller's
   ``fire``, same cycle as ``strobe_o``: the frame's ``trigger`` field),
@@ -793,7 +1084,8 @@ and burst length below. Widths in brackets; one bit where none is given.
   (``frame_t``, loaded at the end of the ``done_o`` cycle).
 
 ``ot_trig_match``
-  in ``cfg_i`` (``ch_cfg_t``, active, clamped), ``clear_i`` (adoption),
+  in ``cfg_i`` (``ch_cfg_t``, active, clamped), ``clear_i`` (an adoption that changes
+  the settings),
   ``data_done_i``, ``data_i[9]``, ``strobe_i``, ``par_err_i``,
   ``framing_i``, ``brk_i``, ``done_i``, ``done_good_i``; out ``hit_o``
   (combinational, only with ``strobe_i``). History shifts on ``done_i &&
@@ -809,43 +1101,63 @@ and burst length below. Widths in brackets; one bit where none is given.
   in ``rx_i`` (raw), ``pend_cfg_i`` (``ch_cfg_t``), ``pend_i``,
   ``ts_i[40]``, ``ts_clear_i``, ``capture_i``, ``fire_i``,
   ``frame_ready_i``; out ``adopt_o`` (one cycle: the channel
-  adopts ``pend_cfg_i`` at the end of this cycle), ``hit_o`` (ungated:
+  adopts ``pend_cfg_i`` at the end of this cycle, changed or not; the
+  receiver's ``adopt_i`` and the matcher's ``clear_i`` are the changing
+  adoption, section 2.3), ``hit_o`` (ungated:
   the controller counts events from it), ``inflight_o``,
   ``frame_valid_o``, ``frame_o`` (``frame_t``).
 
 ``ot_rec_pack #(N_CH = 4)``
   in ``frame_valid_i[N_CH]``, ``frame_i`` (``frame_t [N_CH-1:0]``); out
   ``frame_ready_o[N_CH]``, ``push_o``, ``push_rec_o`` (``rec_t``, lost
-  fields 0).
+  fields 0), ``push_capt_o`` (the pushed frame's ``capt``, only with
+  ``push_o``).
 
 ``ot_rec_ring #(PRE_DEPTH = 32)``
   in ``clear_i``, ``store_i`` (PRETRIG or TRIGGERED, not during ``ts_clear``), ``pretrig_i``,
   ``pre_depth_i[6]`` (raw; the ring clamps), ``push_i``, ``push_rec_i``
   (``rec_t``), ``rd_en_i`` (hand the entry at ``rp`` to the writer and
   advance ``rp``; only while ``avail_o > 0``), ``commit_i``,
-  ``commit_len_i[PTR_W]`` (free that many entries at ``cp``);
+  ``commit_len_i[PTR_W]`` (free that many entries at ``cp``),
+  ``push_capt_i`` (the packer's ``push_capt_o``), ``flush_capt_i`` (FLUSH
+  after a disarm: take pushes with ``push_capt_i``);
   out ``avail_o[PTR_W]``, ``held_o[PTR_W]``, ``rd_data_o[64]`` (the cycle
-  after ``rd_en_i``), ``empty_o`` (``held == 0``), ``ovf_o`` (sticky).
+  after ``rd_en_i``), ``empty_o`` (``held == 0``), ``ovf_o`` (sticky),
+  ``stored_o`` (a push is written in this cycle), ``stored_trig_o`` (its
+  trigger bit, with ``stored_o``), ``dropped_trig_o`` (the trigger bit of a
+  push dropped for a full buffer), all combinational (section 7.1).
 
 ``ot_capture_ctrl #(N_CH = 4)``
   in ``arm_i``, ``hit_i[N_CH]``, ``glb_cfg_i`` (``glb_cfg_t``, pending),
-  ``wr_idle_i``, ``ring_empty_i``, ``bus_err_i`` (the writer's sticky flag);
+  ``wr_idle_i``, ``ring_empty_i``, ``bus_err_i`` (the writer's sticky flag),
+  ``inflight_i[N_CH]`` (the channels' ``inflight_o``), ``push_capt_i`` (the
+  packer's), ``stored_i``, ``stored_trig_i``, ``dropped_trig_i`` (the ring's);
   out ``ts_o[40]``, ``trig_o``, ``state_o`` (``cap_state_e``),
   ``arm_start_o`` (one cycle: the arm takes effect at the end of it),
   ``ts_clear_o`` (that cycle and the TsSyncLatency cycles after it, section
   4.4),
-  ``glb_cfg_o`` (latched at arm; in the arm cycle itself ``glb_cfg_i``,
-  so the writer restarts at the new base on the same edge), ``store_o``, ``pretrig_o``, ``drain_o``
-  (TRIGGERED or FLUSH), ``flush_o``, ``busy_o``.
+  ``glb_cfg_o`` (the copy latched at arm; in the arm cycle still the old
+  one), ``store_o``, ``pretrig_o``, ``drain_o``
+  (TRIGGERED or FLUSH), ``flush_o``, ``busy_o``, ``capture_o``, ``fire_o``
+  (section 5.3), ``flush_capt_o``, ``done_o`` (section 7.3),
+  ``ring_base_o[32]`` (the latched ``ring_base``; in the arm cycle itself
+  ``glb_cfg_i.ring_base``, so the writer restarts at the new base on the same
+  edge), ``trig_lost_o`` (section 7.3).
 
-``ot_axi_writer #(BURST_LEN = 16, MAX_OUTSTANDING = 2, PTR_W = 7, type axi_req_t, type axi_rsp_t)``
+``ot_axi_writer #(BURST_LEN = 16, MAX_OUTSTANDING = 2, PTR_W = 7, AW_ID = 0, AW_CACHE = 4'b0011, AW_PROT = 3'b000, type axi_req_t, type axi_rsp_t)``
   in ``start_i`` (arm: offset 0, ``wr_ptr_o <= ring_base_i``, sticky flags
-  clear), ``ring_base_i[32]``, ``ring_size_i[32]``, ``flush_timeout_i[16]``,
+  and the trigger address clear), ``ring_base_i[32]`` (the controller's
+  ``ring_base_o``), ``ring_size_i[32]``, ``flush_timeout_i[16]`` (latched:
+  the new values from the cycle after ``start_i``),
   ``drain_i``, ``flush_i``, ``avail_i[PTR_W]``, ``rd_data_i[64]``,
-  ``axi_rsp_i``; out ``rd_en_o``, ``commit_o``, ``commit_len_o[PTR_W]``,
-  ``axi_req_o``, ``wr_ptr_o[32]``, ``bus_err_o``, ``wrap_o``, ``idle_o``.
+  ``axi_rsp_i``, ``trig_lost_i`` (the controller's ``trig_lost_o``); out
+  ``rd_en_o``, ``commit_o``, ``commit_len_o[PTR_W]``,
+  ``axi_req_o``, ``wr_ptr_o[32]``, ``bus_err_o``, ``wrap_o``, ``idle_o``,
+  ``trig_addr_o[32]``, ``trig_addr_valid_o`` (section 8, from flops).
+  AW_ID is ``logic [3:0]``, AW_CACHE ``logic [3:0]``, AW_PROT
+  ``logic [2:0]``.
 
-``odeon_trig #(N_CH, OVERSAMPLE, ACC_W, PRE_DEPTH, BURST_LEN, MAX_OUTSTANDING, type cfg_t, type axi_req_t, type axi_rsp_t)``
+``odeon_trig #(N_CH, OVERSAMPLE, ACC_W, PRE_DEPTH, BURST_LEN, MAX_OUTSTANDING, AW_ID, AW_CACHE, AW_PROT, type cfg_t, type axi_req_t, type axi_rsp_t)``
   the ports of section 1.2.
 
 13. Test plan
@@ -862,6 +1174,7 @@ has a fixed, named seed. Builds use random initial state and assertions on.
 cover point                  meaning
 ============================ =========================================================
 cp_tick_drift                1,000,000 clocks of ticks equal floor(N*inc/2^24)
+cp_tick_drift_acc_w          the drift check at ACC_W 16 and 32
 cp_tick_consecutive          ticks on consecutive cycles
 cp_filter_two_sample_pulse   a two-sample pulse does not flip the filter
 cp_filter_three_sample_pulse a three-sample pulse flips it
@@ -881,11 +1194,32 @@ cp_rx_gap                    idle-gap flag set and not set
 cp_rx_b2b_plus2              back-to-back frames at +2% with one stop bit
 cp_rx_rate_minus2            2,000 8N2 frames at -2%, zero errors (T2)
 cp_rx_rate_plus2             2,000 8N2 frames at +2%, zero errors (T2)
+cp_rx_rate_os8               T2's figure at OVERSAMPLE 8: the largest sender
+                             offset each way with 0 errors in 2,000 8N2 frames
+cp_rx_t3_os8                 T3 at OVERSAMPLE 8: a pulse under two ticks at every
+                             tick phase of every bit position, 1,040 frames
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
-cp_match_clear               history cleared by an error, a break, an adoption
+cp_match_clear               history cleared by an error, a break, a changing
+                             adoption
 cp_cfg_apply_midframe        apply during a frame on one channel, others running
 cp_cfg_apply_twice           two applies before adoption
+cp_cfg_adopt_break_wait      adoption in BREAK_WAIT: no record, one break record,
+                             frames after the line idles under the new settings
+cp_cfg_adopt_line_wait       adoption in LINE_WAIT, the receiver still waits for
+                             the line to rise
+cp_cfg_adopt_start_cycle     a changing adoption in the cycle of a start holds
+                             it one cycle; an unchanged one does not
+cp_cfg_unchanged_history     apply of unchanged settings (also with baud_inc
+                             bits above ACC_W): history and pattern kept
+cp_cfg_unchanged_midframe    unchanged settings adopted at once during a frame
+cp_cfg_disable_low_line      channel disabled, or enabled, while its line is
+                             held low: no record from the low stretch
+cp_cfg_zero_inc_disabled     enable with baud_inc 0 in its low ACC_W bits adopts
+                             as disabled
+cp_rx_capt                   capt at the strobe, kept through a second stop bit
+cp_rx_inflight               inflight from the cycle after the strobe to the grant
+cp_acc_w_top                 top-level smoke traffic at ACC_W 32 and 16
 cp_ring_pre_depth_0_1_32     pre-trigger retention at 0, 1 and 32
 cp_ring_full_drop            drop, lost and lost_count, ovf_o
 cp_ring_wrap_at_trigger      buffer pointers wrap at the trigger instant
@@ -897,4 +1231,32 @@ cp_mem_wrap_at_trigger       memory ring wrap coinciding with the trigger
 cp_trig_latency              trig_o one clock after the model's strobe, every
                              channel, pattern, parity, framing and break (T1)
 cp_reset_in_operation        reset during frames and bursts
+cp_trig_nth                  trig_count 0, 1, 2, 3, 300 and 65535: only the n-th
+                             and later events fire, flag records and move to
+                             TRIGGERED; T1 one clock for every count and channel
+cp_post_count_stop           the count completes in TRIGGERED and in FLUSH after
+                             a disarm; nothing taken after it; ``done_o`` at the
+                             flush end, held with ``arm_i`` high, cleared by an arm
+cp_post_count_0_1            ``post_count`` 0 (no limit) and 1
+cp_post_count_fill           pre-trigger + 1 + ``post_count`` records exactly fill
+                             the memory ring: ``wrap_o``, nothing overwritten
+cp_post_count_wrap           a count larger than the memory ring: it wraps
+cp_post_count_drops          full-buffer drops while the count runs: not counted,
+                             ``lost`` on the next stored record
+cp_post_count_disarm         disarm before the count is reached: ``done_o`` low
+cp_flush_waits_in_flight     a flush after a disarm waits for ``inflight`` and
+                             ``push_capt``; after the count it does not
+cp_ring_flush_capt           FLUSH after a disarm takes only ``push_capt`` pushes
+                             (written or dropped); ``stored_o``/``stored_trig_o``
+cp_capt_disarm               ``arm_i`` falls between the stop bits of the two-stop
+                             frame that fired the trigger: it is in memory
+cp_capt_count_end            captured frames in flight when the count completes
+                             are not stored; the trigger record always is
+cp_trig_addr_wrap            trigger record on the memory ring's last word and on
+                             its first word after a wrap; wraps before and after it
+cp_trig_addr_err             an error response on (or before) the trigger record's
+                             burst: ``trig_addr_valid_o`` never sets
+cp_axi_aw_attr               AWID, AWCACHE and AWPROT from non-default parameters
+cp_ts_wrap                   records of every channel on both sides of the 2^40
+                             timestamp wrap (counter deposited by the testbench)
 ============================ =========================================================

@@ -51,6 +51,12 @@ module ot_cfg_shadow #(
   `OT_ASSERT(a_apply_sets_all, apply_i |=> pend_o == '1)
   `OT_ASSERT(a_apply_loads_copy, apply_i |=> pend_cfg_o == $past(cfg_i))
   `OT_ASSERT(a_copy_held, !apply_i |=> pend_cfg_o == $past(pend_cfg_o))
+  // The flag rule as one Boolean expression: an apply sets every flag, an
+  // adoption alone clears its own, whether or not it changed the settings.
+  // An apply held during reset is not taken.
+  logic [N_CH-1:0] pend_next;
+  assign pend_next = {N_CH{apply_i}} | (pend_o & ~adopt_i);
+  `OT_ASSERT(a_flag_rule, pend_o == ($past(rst_ni) ? $past(pend_next) : '0))
   for (genvar ch = 0; ch < N_CH; ch++) begin : g_flag_check
     `OT_ASSERT(a_adopt_clears, adopt_i[ch] && !apply_i |=> !pend_o[ch])
     `OT_ASSERT(a_flag_held, !adopt_i[ch] && !apply_i |=> pend_o[ch] == $past(pend_o[ch]))

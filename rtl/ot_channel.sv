@@ -1,6 +1,7 @@
 // One receive channel: synchronizer, tick generator, glitch filter, UART
 // receiver and trigger matcher, with the active configuration that the
-// channel adopts from the pending copy at a receiver idle point.
+// channel adopts from the pending copy at a receiver idle point, and the
+// capture hooks: the fire gate on the record's trigger flag, frames in flight.
 `include "ot_assert.svh"
 
 module ot_channel
@@ -16,9 +17,12 @@ module ot_channel
     input  logic              pend_i,
     input  logic    [TsW-1:0] ts_i,
     input  logic              ts_clear_i,
+    input  logic              capture_i,
+    input  logic              fire_i,
     input  logic              frame_ready_i,
     output logic              adopt_o,
     output logic              hit_o,
+    output logic              inflight_o,
     output logic              frame_valid_o,
     output frame_t            frame_o
 );
@@ -30,12 +34,23 @@ module ot_channel
   localparam logic [PatLenW-1:0] PatLenHigh = PatLenW'(PatBytes);
   // The one parity code that ot_pkg leaves unnamed; it reads as none.
   localparam logic [1:0] ParityCodeUnused = 2'd3;
+  // baud_inc is declared at the widest legal accumulator; this channel's
+  // generator adds only the low ACC_W bits.
+  localparam int unsigned BaudIncW = $bits(pend_cfg_i.baud_inc);
+  localparam logic [BaudIncW-1:0] BaudIncUsed = {BaudIncW{1'b1}} >> (BaudIncW - ACC_W);
 
   // Out-of-range fields are mapped to legal values once, at adoption, so that
   // every unit behind the active copy sees legal settings only.
   function automatic ch_cfg_t clamp_cfg(input ch_cfg_t raw_cfg);
     ch_cfg_t legal_cfg;
     legal_cfg = raw_cfg;
+    // Unused increment bits are cleared so that they never make two settings
+    // differ, and a channel that would never see a tick cannot start a frame
+    // it could not finish.
+    legal_cfg.baud_inc = raw_cfg.baud_inc & BaudIncUsed;
+    if (legal_cfg.baud_inc == '0) begin
+      legal_cfg.enable = 1'b0;
+    end
     if (raw_cfg.data_bits < DataBitsLow) begin
       legal_cfg.data_bits = DataBitsLow;
     end else if (raw_cfg.data_bits > DataBitsHigh) begin
@@ -52,7 +67,9 @@ module ot_channel
 
   ch_cfg_t             active_cfg_q;
   ch_cfg_t             adopt_cfg;
+  logic                cfg_same;
   logic                adopt;
+  logic                adopt_change;
 
   logic                sync_line;
   logic                tick;
@@ -67,17 +84,23 @@ module ot_channel
   logic                rx_done;
   logic                rx_done_good;
   logic                hit;
+  logic                rx_hit;
 
   // ------------------------------------------------------- configuration
-  // Adoption waits for the receiver's idle point, so a frame in progress
-  // finishes under the settings it started with.
-  assign adopt     = pend_i && rx_idle;
-  assign adopt_cfg = clamp_cfg(pend_cfg_i);
+  // A change of settings waits for the receiver's idle point, so a frame in
+  // progress finishes under the settings it started with. Pending settings
+  // equal to the active ones are taken at once, in any receiver state: they
+  // change nothing, so the receiver and the trigger history are left alone.
+  // The compare is flop against flop through the clamp, a short path.
+  assign adopt_cfg    = clamp_cfg(pend_cfg_i);
+  assign cfg_same     = (adopt_cfg == active_cfg_q);
+  assign adopt        = pend_i && (rx_idle || cfg_same);
+  assign adopt_change = adopt && !cfg_same;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_cfg_q <= ChCfgReset;
-    end else if (adopt) begin
+    end else if (adopt_change) begin
       active_cfg_q <= adopt_cfg;
     end
   end
@@ -122,9 +145,12 @@ module ot_channel
       .ts_i         (ts_i),
       .ts_clear_i   (ts_clear_i),
       .cfg_i        (active_cfg_q),
-      .hit_i        (hit),
+      .hit_i        (rx_hit),
+      .capture_i    (capture_i),
+      .adopt_i      (adopt_change),
       .frame_ready_i(frame_ready_i),
       .idle_o       (rx_idle),
+      .inflight_o   (inflight_o),
       .data_done_o  (rx_data_done),
       .data_o       (rx_data),
       .strobe_o     (rx_strobe),
@@ -142,7 +168,7 @@ module ot_channel
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .cfg_i      (active_cfg_q),
-      .clear_i    (adopt),
+      .clear_i    (adopt_change),
       .data_done_i(rx_data_done),
       .data_i     (rx_data),
       .strobe_i   (rx_strobe),
@@ -154,6 +180,9 @@ module ot_channel
       .hit_o      (hit)
   );
 
+  // The record's trigger flag marks a hit that fires trig_o; the controller
+  // counts every event, so hit_o is the matcher's hit as it is.
+  assign rx_hit  = hit && fire_i;
   assign adopt_o = adopt;
   assign hit_o   = hit;
 
@@ -163,17 +192,31 @@ module ot_channel
     else $fatal(1, "ot_channel: ACC_W must be 16..32");
   end
 
-  `OT_ASSERT(a_adopt_at_idle, adopt_o |-> pend_i && rx_idle)
-  // An idle receiver is in HUNT, so no frame event can meet an adoption.
-  `OT_ASSERT(a_adopt_outside_frame, adopt_o |-> !rx_strobe && !rx_done && !rx_data_done)
+  // A change of settings happens only at an idle point, outside any frame.
+  `OT_ASSERT(a_change_at_idle, adopt_change |-> rx_idle)
+  `OT_ASSERT(a_change_outside_frame, adopt_change |-> !rx_strobe && !rx_done && !rx_data_done)
   `OT_ASSERT(a_adopt_loads, adopt_o |=> active_cfg_q == clamp_cfg($past(pend_cfg_i)))
-  `OT_ASSERT(a_active_held, !adopt_o |=> active_cfg_q == $past(active_cfg_q))
-  // The active copy holds legal values only.
+  `OT_ASSERT(a_active_held, !adopt_change |=> $stable(active_cfg_q))
+  // The active configuration moves only after an adoption at an idle point.
+  `OT_ASSERT(a_active_moves_at_idle, !$stable(active_cfg_q) |-> $past(adopt_o && rx_idle))
+  // A frame starts and ends under one set of settings: the cycle after a
+  // change still finds the receiver idle, and no frame sees the copy move.
+  `OT_ASSERT(a_change_no_start, adopt_change |=> rx_idle)
+  `OT_ASSERT(a_frame_one_cfg, !rx_idle |-> $stable(active_cfg_q))
+  // Unchanged settings leave the active copy alone.
+  `OT_ASSERT(a_same_keeps_cfg, adopt_o && cfg_same |=> $stable(active_cfg_q))
+  // A disabled channel is always at an idle point.
+  `OT_ASSERT(a_disabled_idle, !active_cfg_q.enable |-> rx_idle)
+  // The active copy holds legal values only; it is a fixed point of the clamp.
+  `OT_ASSERT(a_active_baud_inc_used, (active_cfg_q.baud_inc & ~BaudIncUsed) == '0)
+  `OT_ASSERT(a_active_enable_ticks, !active_cfg_q.enable || (active_cfg_q.baud_inc != '0))
   `OT_ASSERT(a_active_data_bits,
              active_cfg_q.data_bits >= DataBitsLow && active_cfg_q.data_bits <= DataBitsHigh)
   `OT_ASSERT(a_active_parity, active_cfg_q.parity != ParityCodeUnused)
   `OT_ASSERT(a_active_pat_len, active_cfg_q.pat_len <= PatLenHigh)
+  `OT_ASSERT(a_active_clamped, active_cfg_q == clamp_cfg(active_cfg_q))
   `OT_ASSERT(a_hit_only_with_strobe, hit_o |-> rx_strobe)
+  `OT_ASSERT(a_rx_hit_gated, rx_hit |-> hit_o && fire_i)
 `endif
 
 endmodule

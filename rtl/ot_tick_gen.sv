@@ -44,6 +44,8 @@ module ot_tick_gen #(
   // A tick is exactly the overflow of that add: acc + inc >= 2^ACC_W.
   `OT_ASSERT(a_tick_is_carry, 1'b1 |=> tick_o == ($past(acc_q) > ~$past(baud_inc_i)))
   `OT_ASSERT(a_no_tick_at_zero_inc, baud_inc_i == '0 |=> !tick_o)
+  // The same step and carry as one Boolean expression each; the clock after
+  // a reset edge starts from the reset values.
 `endif
 
 endmodule

@@ -60,8 +60,10 @@ module ot_trig_match
     end
   end
 
-  // An adoption wins over a frame completing in the same cycle: the new
-  // pattern must not see frames received under the old settings.
+  // A change of settings clears the history so that the new pattern never
+  // sees frames received under the old settings. The channel changes its
+  // settings only between frames; should a clear meet a completing frame,
+  // the clear wins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hist_valid_q <= '0;
@@ -111,7 +113,9 @@ module ot_trig_match
   // The compare is taken once per frame when its data bits are complete, at
   // least one bit time before the stop strobe, so the strobe cycle only adds
   // the stop-sample classification. The result belongs to that frame alone
-  // and is dropped when the frame completes or the settings change.
+  // and is dropped when the frame completes or the settings change; nothing
+  // else touches it, so an apply that leaves the settings as they are keeps
+  // a compare in flight.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pat_match_q <= 1'b0;
@@ -139,6 +143,11 @@ module ot_trig_match
   `OT_ASSERT(a_hist_hold, !hist_clear && !shift_in |=> hist_valid_q == $past(hist_valid_q)
                           && hist_data_q == $past(hist_data_q))
   `OT_ASSERT(a_no_pattern_len_zero, data_done_i && cfg_i.pat_len == '0 |=> !pat_match_q)
+  // Without a clear or a completing frame the history and the registered
+  // compare stay as they are (the second form is one Boolean expression).
+  `OT_ASSERT(a_hist_kept, !clear_i && !done_i |=> $stable({hist_valid_q, hist_data_q}))
+  `OT_ASSERT(a_match_kept, !clear_i && !done_i && !data_done_i |=> $stable(pat_match_q))
+  `OT_ASSERT(a_match_cleared, clear_i && !data_done_i |=> !pat_match_q)
 `endif
 
 endmodule

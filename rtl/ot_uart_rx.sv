@@ -1,7 +1,8 @@
 // UART receiver on the filtered line: start re-qualification at mid-bit,
-// mid-bit data, parity and stop sampling on the oversample tick, break and
-// idle-gap detection, the start-edge timestamp, and a one-entry frame
-// register towards the record packer.
+// mid-bit data, parity and stop sampling on the oversample tick (at 8x a
+// majority vote of the synchronized line, timed from the raw start edge),
+// break and idle-gap detection, the start-edge timestamp, and a one-entry
+// frame register towards the record packer.
 `include "ot_assert.svh"
 
 module ot_uart_rx
@@ -22,8 +23,11 @@ module ot_uart_rx
     input  ch_cfg_t             cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                hit_i,
+    input  logic                capture_i,
+    input  logic                adopt_i,
     input  logic                frame_ready_i,
     output logic                idle_o,
+    output logic                inflight_o,
     output logic                data_done_o,
     output logic    [DataW-1:0] data_o,
     output logic                strobe_o,
@@ -72,6 +76,7 @@ module ot_uart_rx
   logic                    par_err_d;
   logic                    stop1_err_q;  // first stop bit low, not a break
   logic                    hit_q;  // matcher hit taken in the strobe cycle
+  logic                    capt_q;  // the strobe came while capturing
   logic                    data_done_q;
   logic      [  IdleW-1:0] idle_ticks_q;
   logic      [  IdleW-1:0] idle_ticks_d;
@@ -85,6 +90,8 @@ module ot_uart_rx
   frame_t                  frame_q;
 
   // ------------------------------------------ decoded events, record fields
+  logic                    samp_val;  // the sample value of the current tick
+  logic      [  TcntW-1:0] start_tcnt;  // tcnt loaded on the HUNT->START cycle
   logic                    tick_bit_last;
   logic                    tick_half_last;
   logic                    tick_last;
@@ -105,6 +112,7 @@ module ot_uart_rx
   logic                    rec_framing;
   logic                    rec_brk;
   logic                    rec_trigger;
+  logic                    rec_capt;
   logic                    drop_frame;
   frame_t                  frame_d;
 
@@ -115,27 +123,100 @@ module ot_uart_rx
   assign par_odd = (cfg_i.parity == PAR_ODD);
   assign idle_thresh = IdleW'(cfg_i.idle_gap) << TcntW;
 
+  // ---------------------------------------------------------- sample value
+  // At 16x the sample point lies eight ticks from either bit edge, which
+  // absorbs the shift a short pulse next to an edge gives the filter's flip.
+  // At 8x it would not: there each sample is the majority of five tick
+  // samples of the synchronized line (this tick's and the four before it),
+  // and the frame's timing is placed for the raw start edge, the first low
+  // sample after three high ones, but at most four ticks before the filter's
+  // flip.
+  if (OVERSAMPLE == 8) begin : g_vote
+    localparam int unsigned HistW = 4;
+    // The age counts to 4, which the 8x tick counter's width holds.
+    localparam int unsigned AgeW = TcntW;
+    localparam int unsigned VoteW = 3;
+    localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
+    // On a clean line the filter flips this many ticks after the raw edge.
+    localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
+    localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
+    // High samples that must precede a low one for it to count as the edge.
+    localparam int unsigned HighRunW = 3;
+
+    logic [HistW-1:0] hist_q;  // previous tick samples, [0] newest
+    logic [ AgeW-1:0] age_q;  // ticks since the raw start edge, saturating
+    logic [ AgeW-1:0] age_d;
+    logic [VoteW-1:0] vote_ones;
+    logic             raw_edge;
+
+    assign raw_edge = !sync_i && (hist_q[HighRunW-1:0] == '1);
+
+    always_comb begin
+      age_d = age_q;
+      if (tick_i) begin
+        if (raw_edge) begin
+          age_d = '0;
+        end else if (age_q != AgeMax) begin
+          age_d = age_q + AgeW'(1);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hist_q <= '1;
+        age_q  <= AgeMax;
+      end else begin
+        if (tick_i) begin
+          hist_q <= {hist_q[HistW-2:0], sync_i};
+        end
+        age_q <= age_d;
+      end
+    end
+
+    assign vote_ones = VoteW'(sync_i) + VoteW'(hist_q[0]) + VoteW'(hist_q[1]) +
+        VoteW'(hist_q[2]) + VoteW'(hist_q[3]);
+    assign samp_val = (vote_ones >= VoteMajority);
+    // The filter needs three low samples after the last three high ones, so
+    // age is at least FilterDelay here and the lead is 0, 1 or 2 ticks.
+    assign start_tcnt = age_q - FilterDelay;
+
+`ifndef SYNTHESIS
+    `OT_ASSERT(a_age_range, age_q <= AgeMax)
+    `OT_ASSERT(a_age_at_start, start_detect |-> age_q >= FilterDelay)
+    `OT_ASSERT(a_hist_hold_off_tick, !tick_i |=> $stable(hist_q) && $stable(age_q))
+`endif
+  end else begin : g_line
+    assign samp_val   = line_i;
+    assign start_tcnt = '0;
+  end
+
   assign tick_bit_last = tick_i && (tcnt_q == TcntBitLast);
   assign tick_half_last = tick_i && (tcnt_q == TcntHalfLast);
-  assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !line_i;
-  assign false_start = (state_q == RX_START) && tick_half_last && line_i;
+  // An adoption cycle starts no frame, so a frame starts and ends under one
+  // set of settings; a line still low in the next cycle starts it then.
+  assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !line_i && !adopt_i;
+  assign false_start = (state_q == RX_START) && tick_half_last && samp_val;
   assign bit_sample = (state_q == RX_DATA) && tick_bit_last;
   assign last_bit = (bit_idx_q == last_bit_idx);
   assign par_sample = (state_q == RX_PARITY) && tick_bit_last;
   assign stop1_sample = (state_q == RX_STOP1) && tick_bit_last;
   assign stop2_sample = (state_q == RX_STOP2) && tick_bit_last;
   // A break is a frame of zeros with the stop sample low as well.
-  assign brk_now = !any_one_q && !line_i;
+  assign brk_now = !any_one_q && !samp_val;
 
   // ------------------------------------------------------------ bit timing
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
   // on the sampling tick. It rests at 0 while hunting or waiting for the line,
-  // and in BREAK_WAIT a low sample restarts the idle bit time.
+  // starts the frame at the 8x lead (0 at 16x), and in BREAK_WAIT a low
+  // sample restarts the idle bit time.
   assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
     tcnt_d = tcnt_q;
-    if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT)) begin
+    if (start_detect) begin
+      tcnt_d = start_tcnt;
+    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT)) begin
       tcnt_d = '0;
     end else if (tick_i) begin
       if (tick_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
@@ -153,14 +234,19 @@ module ot_uart_rx
       // Level-sensitive start detection: the filter has already removed
       // short pulses, and a start edge that came just before the previous
       // stop sample is not lost.
+      // A disabled channel waits for a high line instead, so that once
+      // enabled its first frame starts on a real falling edge, never in the
+      // middle of a low stretch.
       RX_HUNT: begin
         if (start_detect) begin
           state_d = RX_START;
+        end else if (!cfg_i.enable && !line_i) begin
+          state_d = RX_LINE_WAIT;
         end
       end
       RX_START: begin
         if (tick_last) begin
-          state_d = line_i ? RX_HUNT : RX_DATA;
+          state_d = samp_val ? RX_HUNT : RX_DATA;
         end
       end
       RX_DATA: begin
@@ -180,13 +266,13 @@ module ot_uart_rx
           end else if (cfg_i.two_stop) begin
             state_d = RX_STOP2;
           end else begin
-            state_d = line_i ? RX_HUNT : RX_LINE_WAIT;
+            state_d = samp_val ? RX_HUNT : RX_LINE_WAIT;
           end
         end
       end
       RX_STOP2: begin
         if (tick_last) begin
-          state_d = line_i ? RX_HUNT : RX_LINE_WAIT;
+          state_d = samp_val ? RX_HUNT : RX_LINE_WAIT;
         end
       end
       // One record per break: wait for a full bit time of high line.
@@ -238,18 +324,18 @@ module ot_uart_rx
     end else if (bit_sample) begin
       for (int k = 0; k < DataW; k++) begin
         if (bit_idx_q == BitIdxW'(k)) begin
-          data_d[k] = line_i;
+          data_d[k] = samp_val;
         end
       end
       if (!last_bit) begin
         bit_idx_d = bit_idx_q + BitIdxW'(1);
       end
-      ones_odd_d = ones_odd_q ^ line_i;
-      any_one_d  = any_one_q | line_i;
+      ones_odd_d = ones_odd_q ^ samp_val;
+      any_one_d  = any_one_q | samp_val;
     end else if (par_sample) begin
       // Even: data and parity bit hold an even number of ones; odd: odd.
-      par_err_d = ones_odd_q ^ line_i ^ par_odd;
-      any_one_d = any_one_q | line_i;
+      par_err_d = ones_odd_q ^ samp_val ^ par_odd;
+      any_one_d = any_one_q | samp_val;
     end
   end
 
@@ -277,11 +363,12 @@ module ot_uart_rx
   // line, but it gives no strobe, trigger, history entry or record.
   assign drop_frame = frame_stale_q || ts_clear_i;
 
-  // Combinational from flops and the filtered line only, so the matcher's
-  // hit and the trigger flop behind it stay a few gates deep.
+  // Combinational from flops only (the filtered line, or at 8x a five-input
+  // vote of the synchronizer and sample flops), so the matcher's hit and the
+  // trigger flop behind it stay a few gates deep.
   assign strobe_o = stop1_sample && !drop_frame;
   assign brk_o = strobe_o && brk_now;
-  assign framing_o = strobe_o && !line_i && any_one_q;
+  assign framing_o = strobe_o && !samp_val && any_one_q;
   assign par_err_o = strobe_o && par_err_q && !brk_now;
 
   // A break or a single stop bit completes the frame at the strobe; with two
@@ -291,21 +378,25 @@ module ot_uart_rx
   always_comb begin
     if (state_q == RX_STOP2) begin
       rec_par_err = par_err_q;
-      rec_framing = stop1_err_q || !line_i;
+      rec_framing = stop1_err_q || !samp_val;
       rec_brk     = 1'b0;
       rec_trigger = hit_q;
+      rec_capt    = capt_q;
     end else begin
       rec_par_err = par_err_o;
       rec_framing = framing_o;
       rec_brk     = brk_o;
       rec_trigger = hit_i;
+      rec_capt    = capture_i;
     end
   end
 
   assign done_good_o = done_o && !rec_par_err && !rec_framing && !rec_brk;
 
-  // The first stop result and the hit are kept for a frame that completes
-  // on its second stop bit.
+  // The first stop result, the hit and the capture bit are kept for a frame
+  // that completes on its second stop bit. The capture bit is taken only
+  // with a strobe, and a restart of the time base clears it: a frame that is
+  // dropped is never on its way to the packer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stop1_err_q <= 1'b0;
@@ -313,6 +404,16 @@ module ot_uart_rx
     end else if (stop1_sample) begin
       stop1_err_q <= framing_o;
       hit_q       <= hit_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capt_q <= 1'b0;
+    end else if (ts_clear_i) begin
+      capt_q <= 1'b0;
+    end else if (stop1_sample) begin
+      capt_q <= strobe_o && capture_i;
     end
   end
 
@@ -387,6 +488,7 @@ module ot_uart_rx
     frame_d.brk         = rec_brk;
     frame_d.trigger     = rec_trigger;
     frame_d.gap         = gap_q;
+    frame_d.capt        = rec_capt;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -404,7 +506,10 @@ module ot_uart_rx
     end
   end
 
-  assign idle_o = (state_q == RX_HUNT) && line_i;
+  // No frame is in progress in these states, whatever the line does.
+  assign idle_o = (state_q == RX_HUNT) || (state_q == RX_BREAK_WAIT) || (state_q == RX_LINE_WAIT);
+  // A captured frame is on its way from its strobe until the packer takes it.
+  assign inflight_o = ((state_q == RX_STOP2) && capt_q) || (frame_valid_q && frame_q.capt);
   // A clear in the data_done cycle drops the frame as well.
   assign data_done_o = data_done_q && !ts_clear_i;
   assign data_o = data_q;
@@ -424,7 +529,7 @@ module ot_uart_rx
   `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT |-> tcnt_q == '0)
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
   // A frame ending on a low stop sample never leads straight back to HUNT.
-  `OT_ASSERT(a_resync_after_framing, done_o && !line_i && !brk_o |=> state_q == RX_LINE_WAIT)
+  `OT_ASSERT(a_resync_after_framing, done_o && !samp_val && !brk_o |=> state_q == RX_LINE_WAIT)
   `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
   `OT_ASSERT(a_bit_idx_range, bit_idx_q <= NbMax - BitIdxW'(1))
   `OT_ASSERT(a_strobe_in_stop1, strobe_o |-> state_q == RX_STOP1 && tick_i)
@@ -438,7 +543,25 @@ module ot_uart_rx
   `OT_ASSERT(a_done_good_with_done, done_good_o |-> done_o)
   `OT_ASSERT(a_data_done_pulse, data_done_o |=> !data_done_o)
   `OT_ASSERT(a_upper_bits_zero, data_done_o |-> (data_q >> cfg_i.data_bits) == '0)
-  `OT_ASSERT(a_disabled_stays_hunt, state_q == RX_HUNT && !cfg_i.enable |=> state_q == RX_HUNT)
+  `OT_ASSERT(a_disabled_hunt_high,
+             state_q == RX_HUNT && !cfg_i.enable && line_i |=> state_q == RX_HUNT)
+  `OT_ASSERT(a_disabled_hunt_low,
+             state_q == RX_HUNT && !cfg_i.enable && !line_i |=> state_q == RX_LINE_WAIT)
+  // A disabled receiver never leaves the idle states.
+  `OT_ASSERT(a_disabled_idle, idle_o && !cfg_i.enable |=> idle_o)
+  `OT_ASSERT(a_adopt_hunt_stays, state_q == RX_HUNT && adopt_i |=> state_q != RX_START)
+  `OT_ASSERT(a_idle_no_event, idle_o |-> !strobe_o && !done_o && !data_done_q)
+  // The capture bit needs a strobe taken while capturing.
+  `OT_ASSERT(a_capt_at_strobe,
+             done_o && frame_d.capt |-> state_q == RX_STOP2 || (strobe_o && capture_i))
+  `OT_ASSERT(a_capt_kept,
+             stop1_sample && strobe_o && capture_i && cfg_i.two_stop && !brk_now |=> inflight_o)
+  `OT_ASSERT(a_inflight_to_frame, done_o && frame_d.capt |=> inflight_o)
+  // In flight until granted or dropped with the time base.
+  `OT_ASSERT(
+      a_inflight_held,
+      inflight_o && !(frame_valid_q && frame_ready_i) && !ts_clear_i && !stop2_sample |=> inflight_o)
+  `OT_ASSERT(a_inflight_source, inflight_o |-> state_q == RX_STOP2 || frame_valid_q)
   `OT_ASSERT(a_idle_saturates,
              idle_ticks_q == IdleMax && !start_detect && !false_start |=> idle_ticks_q == IdleMax)
   // The packer drains a frame long before the next one completes.

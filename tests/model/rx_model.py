@@ -1,15 +1,17 @@
 """Cycle-exact reference model of the tick generator, glitch filter and receiver,
 alone and chained as in one ot_channel (spec sections 2.3, 3, 4), written from
-the specification, frames across an arm (ts_clear, spec 4.4) and the frame
-register (spec 4.5) included. It steps on ticks, line events and clears, never
-per clock. Cycle k is the period that begins with the k-th rising edge after
-reset release.
+the specification, frames across an arm (ts_clear, spec 4.4), the frame
+register (spec 4.5), the capture bit and the in-flight flag (spec 7.3)
+included. It steps on ticks, line events and clears, never per clock. Cycle
+k is the period that begins with the k-th rising edge after reset release.
+ACC_W is a parameter of the channel model (16..32).
 """
 import copy
 from bisect import bisect_right
 from dataclasses import dataclass, field
 
 from model.ot_types import ACC_W, PAR_NONE, TS_SYNC_LATENCY, TS_W
+from model.trig_model import clamp_ch_cfg
 
 HUNT, START, DATA, PARITY, STOP1, STOP2, BREAK_WAIT, LINE_WAIT = range(8)
 STATE_NAMES = ("HUNT", "START", "DATA", "PARITY", "STOP1", "STOP2", "BREAK_WAIT",
@@ -24,14 +26,9 @@ FILTER_MAX = 3
 NEVER = float("inf")
 
 
-def clamp_ch_cfg(raw):
-    """The active copy a channel holds after adopting ``raw`` (spec 2.1)."""
-    cfg = copy.deepcopy(raw)
-    cfg.data_bits = min(max(cfg.data_bits, 5), 9)
-    if cfg.parity == 3:
-        cfg.parity = PAR_NONE
-    cfg.pat_len = min(cfg.pat_len, 4)
-    return cfg
+# Idle points (spec 2.3): no frame is in progress in these receiver states.
+IDLE_STATES = (HUNT, BREAK_WAIT, LINE_WAIT)
+ACC_W_MIN, ACC_W_MAX = 16, 32
 
 
 def normalize(transitions, initial=1):
@@ -211,6 +208,8 @@ class RxFrame:
     gap: int = 0
     good: int = 0
     trigger: int = 0
+    capt: int = 0               # stop strobe came with capture high (spec 7.3)
+    hit: int = 0                # the channel's ungated hit at the strobe (hit_o)
     cfg: object = field(default=None, repr=False)
 
 
@@ -231,14 +230,22 @@ class _RxEngine:
         self.false_starts = []
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
+        self.adopt_changed = []     # per adoption: the settings changed
         self.line_changes = []
 
     # ------------------------------------------------------------- the loop
     def run(self, end_cycle, ticks=None, line=None, sync=None, cfg_schedule=None,
-            pending=None, hit_at=None, hit_of=None, acc=None, ts_clear=()):
+            pending=None, hit_at=None, hit_of=None, acc=None, ts_clear=(), adopt_at=(),
+            capture_at=None, fire_at=None):
         """Exactly one of (ticks, acc) and one of (line, filter from sync);
         exactly one of (cfg_schedule, pending). ts_clear: every cycle in which
-        ts_clear_i is high (three per arm at the top level, spec 4.4)."""
+        ts_clear_i is high (three per arm at the top level, spec 4.4).
+        adopt_at: cycles with adopt_i high (receiver alone; the channel
+        computes its own adoptions from ``pending``). capture_at(cycle): the
+        controller's capture signal (None: 0); fire_at(cycle): its fire flop,
+        which gates the hit into the frame's trigger field (None: 1)."""
+        adopt_in = set(adopt_at)
+        adopt_list = sorted(adopt_in)
         clear_list = sorted(set(ts_clear))
         clear_set = set(clear_list)
         tick_list = ticks
@@ -254,6 +261,7 @@ class _RxEngine:
         data, parity_bit = 0, 0
         filt_count, filt_line = FILTER_MAX, 1
         idle_ticks, edge_reg = 0, 0
+        hist, age = [1, 1, 1, 1], 4     # 8x vote: hist[0] newest tick sample
         # Spec 4.4: the edge register's value is stale once a ts_clear cycle
         # came in or after the cycle that loaded it; a frame is stale once it
         # started on a stale value or a ts_clear cycle came while it runs. A
@@ -288,10 +296,29 @@ class _RxEngine:
                 cur_cfg = active
             tick = cycle == next_tick
             line_now = filt_line if line_levels is None else line_levels.at(cycle)
+            # -- sample value (spec 4.3): the filtered line at 16x; at 8x the
+            # majority of this cycle's synchronized line and the four tick
+            # samples before it
+            if self.os == 8:
+                sync_now = sync_levels.at(cycle)
+                bv = int(sync_now + sum(hist) >= 3)
+            else:
+                bv = line_now
             sync_fall = fall_index < len(sync_falls) and sync_falls[fall_index] == cycle
             if sync_fall:
                 fall_index += 1
             clear = cycle in clear_set
+            # -- adoption (spec 2.3): adopt = pend & (idle | same); only a
+            # changing adoption (adopt_i of the receiver alone) holds HUNT
+            adopting, adopt_cfg = False, None
+            holds_start = cycle in adopt_in
+            if pending is not None:
+                index = bisect_right(pend_cycles, cycle) - 1
+                if index >= 0 and pend_cycles[index] > last_adopt:
+                    adopt_cfg = clamp_ch_cfg(pending[index][1], self.acc_w)
+                    same = adopt_cfg == active
+                    adopting = state in IDLE_STATES or same
+                    holds_start = adopting and not same
 
             new_state = state
             # -- edge register (spec 4.4): every falling edge, in every state; a
@@ -312,7 +339,10 @@ class _RxEngine:
                 if tick and line_now == 1:
                     idle_ticks = min(idle_ticks + 1, IDLE_TICKS_MAX)
                 tcnt = 0
-                if cur_cfg.enable and line_now == 0:
+                if not cur_cfg.enable and line_now == 0:
+                    # a channel enabled while its line is low starts on a real edge
+                    new_state = LINE_WAIT
+                elif cur_cfg.enable and line_now == 0 and not holds_start:
                     frame = RxFrame(start_cycle=cycle, ts=edge_reg, edge_cycle=edge_cycle,
                                     cfg=cur_cfg)
                     if edge_stale >= 0 or clear:
@@ -323,6 +353,10 @@ class _RxEngine:
                     idle_ticks = 0
                     data = 0
                     new_state = START
+                    if self.os == 8:
+                        # samples placed for the raw start edge (spec 4.3)
+                        assert age >= 2, f"cycle {cycle}: age {age} in a HUNT->START cycle"
+                        tcnt = min(age, 4) - 2
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -333,7 +367,7 @@ class _RxEngine:
             elif tick:
                 if state == START:
                     if tcnt == self.half - 1:
-                        if line_now == 0:
+                        if bv == 0:
                             new_state, tcnt, bit_index = DATA, 0, 0
                         else:
                             self.false_starts.append(cycle)
@@ -348,7 +382,7 @@ class _RxEngine:
                     else:
                         tcnt += 1
                 elif state == DATA:
-                    data |= line_now << bit_index
+                    data |= bv << bit_index
                     tcnt = 0
                     bit_index += 1
                     if bit_index == nbits:
@@ -360,22 +394,27 @@ class _RxEngine:
                             frame.data_done_cycle = cycle + 1
                         new_state = STOP1 if cur_cfg.parity == PAR_NONE else PARITY
                 elif state == PARITY:
-                    parity_bit = line_now
+                    parity_bit = bv
                     tcnt = 0
                     new_state = STOP1
                 elif state == STOP1:
-                    self._classify(frame, cur_cfg, data, parity_bit, line_now)
+                    self._classify(frame, cur_cfg, data, parity_bit, bv)
                     if frame.dropped:
                         frame.trigger = 0       # no strobe: no hit, no trigger
                     elif hit_at is not None:
                         frame.trigger = int(bool(hit_at(cycle)))
-                    elif hit_of is not None:
-                        frame.trigger = int(bool(hit_of(frame, self)))
                     else:
-                        frame.trigger = int(
-                            (cur_cfg.trig_parity_en and frame.parity_err)
-                            or (cur_cfg.trig_framing_en and frame.stop1_err)
-                            or (cur_cfg.trig_break_en and frame.brk))
+                        if hit_of is not None:
+                            frame.hit = int(bool(hit_of(frame, self)))
+                        else:
+                            frame.hit = int(
+                                bool(cur_cfg.trig_parity_en and frame.parity_err)
+                                or bool(cur_cfg.trig_framing_en and frame.stop1_err)
+                                or bool(cur_cfg.trig_break_en and frame.brk))
+                        fire = 1 if fire_at is None else int(bool(fire_at(cycle)))
+                        frame.trigger = frame.hit & fire
+                    if not frame.dropped and capture_at is not None:
+                        frame.capt = int(bool(capture_at(cycle)))
                     if not frame.dropped:
                         frame.strobe_cycle = cycle
                     tcnt = 0
@@ -385,13 +424,13 @@ class _RxEngine:
                     elif cur_cfg.two_stop:
                         new_state = STOP2
                     else:
-                        new_state = HUNT if line_now == 1 else LINE_WAIT
+                        new_state = HUNT if bv == 1 else LINE_WAIT
                         self._complete(frame, cycle)
                 elif state == STOP2:
-                    if line_now == 0:
+                    if bv == 0:
                         frame.framing_err = 1
                     tcnt = 0
-                    new_state = HUNT if line_now == 1 else LINE_WAIT
+                    new_state = HUNT if bv == 1 else LINE_WAIT
                     self._complete(frame, cycle)
                 elif state == BREAK_WAIT:
                     # tcnt == OS-1 here: the OS-th consecutive high tick, or low
@@ -399,6 +438,10 @@ class _RxEngine:
                         new_state = HUNT
                     tcnt = 0
             edge_reg, edge_cycle, edge_stale = new_edge, new_edge_cycle, new_edge_stale
+            # -- 8x vote registers: every tick, in every state
+            if self.os == 8 and tick:
+                age = 0 if sync_now == 0 and hist[:3] == [1, 1, 1] else min(age + 1, 4)
+                hist = [sync_now] + hist[:3]
 
             # -- glitch filter (spec 4.2), channel only
             line_changed = False
@@ -421,25 +464,24 @@ class _RxEngine:
                     tick_index += 1
                     next_tick = tick_list[tick_index] if tick_index < len(tick_list) else NEVER
 
-            # -- adoption at the idle point (spec 2.3), channel only
+            # -- adoption takes effect at the end of the cycle, channel only
             cfg_changed = False
-            if pending is not None:
-                index = bisect_right(pend_cycles, cycle) - 1
-                if index >= 0 and pend_cycles[index] > last_adopt \
-                        and state == HUNT and line_now == 1:
-                    active = clamp_ch_cfg(pending[index][1])
-                    last_adopt = cycle
-                    self.adopt_cycles.append(cycle)
-                    cfg_changed = True
-                    # baud_inc holds the new value from the next cycle on; a
-                    # tick in that cycle came from the old increment
-                    keep = next_tick if next_tick <= cycle + 1 else None
-                    acc.set_inc(cycle + 1, active.baud_inc)
-                    next_tick = keep if keep is not None else acc.next_tick_after(cycle + 1)
+            if pending is not None and adopting:
+                changed_settings = adopt_cfg != active
+                active = adopt_cfg
+                last_adopt = cycle
+                self.adopt_cycles.append(cycle)
+                self.adopt_changed.append(changed_settings)
+                cfg_changed = True
+                # baud_inc holds the new value from the next cycle on; a
+                # tick in that cycle came from the old increment
+                keep = next_tick if next_tick <= cycle + 1 else None
+                acc.set_inc(cycle + 1, active.baud_inc)
+                next_tick = keep if keep is not None else acc.next_tick_after(cycle + 1)
 
             if new_state != state:
                 self.state_changes.append((cycle + 1, new_state))
-            changed = new_state != state or line_changed or cfg_changed
+            changed = new_state != state or line_changed or cfg_changed or holds_start
             state = new_state
 
             # -- the next cycle in which anything can happen
@@ -460,6 +502,9 @@ class _RxEngine:
                 index = bisect_right(pend_cycles, cycle)
                 if index < len(pend_cycles):
                     candidates.append(pend_cycles[index])
+            adopt_index = bisect_right(adopt_list, cycle)
+            if adopt_index < len(adopt_list):
+                candidates.append(adopt_list[adopt_index])
             following = min(candidates)
             cycle = max(cycle + 1, following) if following != NEVER else end_cycle
         return self.frames
@@ -496,6 +541,7 @@ class RxModel:
     configuration adoption, from raw rx_i transitions."""
 
     def __init__(self, oversample=16, acc_w=ACC_W):
+        assert ACC_W_MIN <= acc_w <= ACC_W_MAX, f"ACC_W {acc_w} outside 16..32"
         self.oversample = oversample
         self.acc_w = acc_w
         self.pending = []
@@ -509,7 +555,7 @@ class RxModel:
         self.pending.sort(key=lambda item: item[0])
 
     def run(self, transitions, end_cycle, ts_of=lambda c: c, hit_of=None, ts_clear_cycles=(),
-            arm_cycles=()):
+            arm_cycles=(), capture_at=None, fire_at=None):
         """transitions: (cycle, level) held by the first synchronizer flop from
         that cycle on (rx_i at the edge starting it); the line is 1 before.
         hit_of(frame, engine), if given, decides the trigger flag at the strobe;
@@ -523,7 +569,11 @@ class RxModel:
         completed frame still in the frame register during ts_clear is
         discarded too (spec 4.4): that depends on frame_ready, so the caller
         applies FrameRegister (or the packer model) to the frames returned;
-        ``self.ts_clear`` holds the cycles used."""
+        ``self.ts_clear`` holds the cycles used. capture_at(cycle): capture_i
+        (None: 0), giving each frame's ``capt``; fire_at(cycle): fire_i (None:
+        1): a frame's ``hit`` is the ungated hit, its ``trigger`` hit & fire.
+        ``self.adopt_changed`` tells, per adoption, whether it changed the
+        settings (spec 2.3)."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         meta = normalize(transitions)
         # The second flop (sync) takes the first one's value one edge later.
@@ -531,8 +581,10 @@ class RxModel:
         self.engine = _RxEngine(self.oversample, self.acc_w, ts_of)
         acc = PhaseAccumulator(self.acc_w, 0)
         frames = self.engine.run(end_cycle, sync=sync, pending=self.pending,
-                                 acc=acc, hit_of=hit_of, ts_clear=self.ts_clear)
+                                 acc=acc, hit_of=hit_of, ts_clear=self.ts_clear,
+                                 capture_at=capture_at, fire_at=fire_at)
         self.adopt_cycles = self.engine.adopt_cycles
+        self.adopt_changed = self.engine.adopt_changed
         self.dropped = self.engine.dropped
         self.false_starts = self.engine.false_starts
         self.line_changes = self.engine.line_changes
@@ -549,12 +601,15 @@ class UartRxModel:
         self.engine = None
 
     def run(self, ticks, line_transitions, sync_transitions, cfg_schedule, end_cycle,
-            ts_of=lambda c: c, hit_at=lambda c: 0, ts_clear_cycles=(), arm_cycles=()):
+            ts_of=lambda c: c, hit_at=lambda c: 0, ts_clear_cycles=(), arm_cycles=(),
+            adopt_cycles=(), capture_at=None):
         """cfg_schedule: [(cycle, clamped ChCfg)] for cfg_i from that cycle on;
         its first entry should be at cycle -1 or 0. ts_clear_cycles: every
         cycle with ts_clear_i high; arm_cycles: arm_start cycles, each
         expanded to its three-cycle window (see RxModel.run). Dropped frames
-        go to ``self.dropped``; the frame register's discard is FrameRegister's."""
+        go to ``self.dropped``; the frame register's discard is FrameRegister's.
+        adopt_cycles: cycles with adopt_i high (no start in them);
+        capture_at(cycle): capture_i (None: 0)."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         self.engine = _RxEngine(self.oversample, ACC_W, ts_of)
         schedule = sorted(cfg_schedule, key=lambda item: item[0])
@@ -562,18 +617,47 @@ class UartRxModel:
                                  line=Levels(line_transitions),
                                  sync=Levels(sync_transitions),
                                  cfg_schedule=schedule, hit_at=hit_at,
-                                 ts_clear=self.ts_clear)
+                                 ts_clear=self.ts_clear, adopt_at=adopt_cycles,
+                                 capture_at=capture_at)
         self.false_starts = self.engine.false_starts
         self.dropped = self.engine.dropped
         return frames
 
-    def idle_at(self, cycle, line_levels):
-        return self.engine.state_at(cycle) == HUNT and line_levels.at(cycle) == 1
+    def idle_at(self, cycle, line_levels=None):
+        """idle_o: HUNT, BREAK_WAIT or LINE_WAIT (spec 12)."""
+        return self.engine.state_at(cycle) in IDLE_STATES
+
+
+def inflight_cycles(frames, register, dropped=()):
+    """Cycles with inflight_o high (spec 4.5, 7.3, 12), as (set of cycles,
+    strobe cycles of captured frames still in flight at the end of the
+    run): a frame with ``capt`` from the cycle after its strobe (in STOP2, then in the frame register)
+    through the cycle in which the packer takes it, or the ts_clear cycle
+    that discards it from the register. ``register``: the FrameRegister
+    stepped over the run. A frame dropped in STOP2 after a captured strobe
+    is in flight until the ts_clear cycle that dropped it (the receiver
+    forgets its capture bit there: it will never reach the packer)."""
+    release = {}
+    for cycle, frame in register.taken + register.discarded:
+        release[id(frame)] = cycle
+    out = set()
+    for frame in frames:
+        if frame.capt and frame.strobe_cycle >= 0 and id(frame) in release:
+            out.update(range(frame.strobe_cycle + 1, release[id(frame)] + 1))
+        elif frame.capt and frame.strobe_cycle >= 0:
+            out.add(("open", frame.strobe_cycle))
+    for frame in dropped:
+        if frame.capt and frame.strobe_cycle >= 0 and frame.drop_cycle > frame.strobe_cycle:
+            out.update(range(frame.strobe_cycle + 1, frame.drop_cycle + 1))
+    opened = [item[1] for item in out if isinstance(item, tuple)]
+    out = {c for c in out if not isinstance(c, tuple)}
+    return out, opened
 
 
 # ------------------------------------------------------------------ self-check
 def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC_W,
-                   trace=None, ts_clear=(), ready=lambda c: 1):
+                   trace=None, ts_clear=(), ready=lambda c: 1, capture=lambda c: 0,
+                   fire=lambda c: 1):
     """Plain per-clock simulation of one channel, every flop every cycle, used
     only to check the event-stepped model on short streams. ``trace``, if a
     dict, receives the receiver state of every cycle and the cycles in which
@@ -590,7 +674,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     half = oversample // 2
     # estale: the edge register's value predates a clear; fstale: the frame in
     # flight is dropped; dd: the data_done flop (the cycle after the last bit).
-    regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1,
+    regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, hist=(1, 1, 1, 1),
+                age=4,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None)
     clears = set(ts_clear)
@@ -609,8 +694,18 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         regs["sync_prev"], regs["sync"], regs["meta"] = regs["sync"], regs["meta"], meta_level
         cfg = active
         tick, line = regs["tick"], regs["line"]
+        # the sample value: the filtered line at 16x, the 8x vote of sync
+        # and the four tick samples before it
+        bv = int(regs["sync"] + sum(regs["hist"]) >= 3) if oversample == 8 else line
         state = regs["state"]
         states.append(state)
+        # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
+        # at an idle point, or one whose clamped settings equal the active ones.
+        pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
+        flag = pend_index >= 0 and pending[pend_index][0] > last_adopt
+        candidate = clamp_ch_cfg(pending[pend_index][1], acc_w) if flag else None
+        adopt_now = flag and (state in (HUNT, BREAK_WAIT, LINE_WAIT) or candidate == active)
+        adopt_change = adopt_now and candidate != active
         clear = cycle in clears
         # Outputs of a stale frame are gated in the clear cycle itself too.
         gate = regs["fstale"] or clear
@@ -636,6 +731,11 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             cnt = min(regs["cnt"] + 1, 3) if regs["sync"] else max(regs["cnt"] - 1, 0)
             nxt["cnt"] = cnt
             nxt["line"] = 1 if cnt == 3 else 0 if cnt == 0 else line
+            if oversample == 8:
+                hist = regs["hist"]
+                nxt["age"] = 0 if regs["sync"] == 0 and hist[:3] == (1, 1, 1) \
+                    else min(regs["age"] + 1, 4)
+                nxt["hist"] = (regs["sync"],) + hist[:3]
         if regs["sync"] == 0 and regs["sync_prev"] == 1:
             nxt["edge"] = ts_of(cycle) % (1 << TS_W)
             nxt["estale"] = int(clear)
@@ -653,11 +753,15 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["tcnt"] = 0
             if tick and line:
                 nxt["idle"] = min(regs["idle"] + 1, IDLE_TICKS_MAX)
-            if cfg.enable and not line:
+            if not cfg.enable and not line:
+                nxt["state"] = LINE_WAIT
+            elif cfg.enable and not line and not adopt_change:
                 frame = RxFrame(start_cycle=cycle, ts=regs["edge"], edge_cycle=regs["ecyc"],
                                 cfg=cfg)
                 frame.gap = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
                 nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
+                if oversample == 8:
+                    nxt["tcnt"] = min(regs["age"], 4) - 2
         elif state == LINE_WAIT:
             nxt["tcnt"] = 0
             if line:
@@ -666,7 +770,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             tcnt = regs["tcnt"]
             if state == START:
                 if tcnt == half - 1:
-                    if not line:
+                    if not bv:
                         nxt.update(state=DATA, tcnt=0, bit=0)
                     else:
                         nxt.update(state=HUNT, idle=0)
@@ -683,7 +787,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             elif tcnt != oversample - 1:
                 nxt["tcnt"] = tcnt + 1
             elif state == DATA:
-                nxt["data"] = regs["data"] | (line << regs["bit"])
+                nxt["data"] = regs["data"] | (bv << regs["bit"])
                 nxt["bit"] = regs["bit"] + 1
                 nxt["tcnt"] = 0
                 if regs["bit"] + 1 == cfg.data_bits:
@@ -691,14 +795,16 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     frame.data = nxt["data"]
                     nxt["state"] = STOP1 if cfg.parity == PAR_NONE else PARITY
             elif state == PARITY:
-                nxt.update(par=line, tcnt=0, state=STOP1)
+                nxt.update(par=bv, tcnt=0, state=STOP1)
             elif state == STOP1:
-                _RxEngine._classify(frame, cfg, regs["data"], regs["par"], line)
+                _RxEngine._classify(frame, cfg, regs["data"], regs["par"], bv)
                 if not gate:
                     frame.strobe_cycle = cycle
-                    frame.trigger = int((cfg.trig_parity_en and frame.parity_err)
-                                        or (cfg.trig_framing_en and frame.stop1_err)
-                                        or (cfg.trig_break_en and frame.brk))
+                    frame.hit = int(bool(cfg.trig_parity_en and frame.parity_err)
+                                    or bool(cfg.trig_framing_en and frame.stop1_err)
+                                    or bool(cfg.trig_break_en and frame.brk))
+                    frame.trigger = frame.hit & int(bool(fire(cycle)))
+                    frame.capt = int(bool(capture(cycle)))
                 nxt["tcnt"] = 0
                 if frame.brk or not cfg.two_stop:
                     frame.line_done_cycle = cycle
@@ -715,9 +821,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 elif cfg.two_stop:
                     nxt["state"] = STOP2
                 else:
-                    nxt["state"] = HUNT if line else LINE_WAIT
+                    nxt["state"] = HUNT if bv else LINE_WAIT
             elif state == STOP2:
-                frame.framing_err |= int(not line)
+                frame.framing_err |= int(not bv)
                 frame.line_done_cycle = cycle
                 frame.good = int(not (frame.parity_err or frame.framing_err or frame.brk))
                 if gate:
@@ -727,16 +833,16 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     frames.append(frame)
                     assert not regs["fv"] or ready_now, "frame register overwritten"
                     nxt["fv"], nxt["freg"] = 1, frame
-                nxt.update(tcnt=0, state=HUNT if line else LINE_WAIT)
-        pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
-        if pend_index >= 0 and pending[pend_index][0] > last_adopt and state == LINE_WAIT:
+                nxt.update(tcnt=0, state=HUNT if bv else LINE_WAIT)
+        if flag and state == LINE_WAIT:
             line_wait_pending.append(cycle)
-        if pend_index >= 0 and pending[pend_index][0] > last_adopt and state == HUNT and line:
-            active = clamp_ch_cfg(pending[pend_index][1])
+        if adopt_now:
+            active = candidate
             last_adopt = cycle
             adopts.append(cycle)
         # keep the synchronizer values of this cycle; the rest advance
-        for key in ("acc", "tick", "cnt", "line", "state", "tcnt", "bit", "data", "par",
+        for key in ("acc", "tick", "cnt", "line", "hist", "age", "state", "tcnt", "bit", "data",
+                    "par",
                     "idle", "edge", "estale", "fstale", "dd", "ecyc", "fv", "freg"):
             regs[key] = nxt[key]
     if trace is not None:
@@ -749,21 +855,23 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
 
 FIELDS_CMP = ("start_cycle", "data_done_cycle", "strobe_cycle", "done_cycle", "ts",
               "edge_cycle", "line_done_cycle", "data", "parity_err", "framing_err",
-              "stop1_err", "brk", "gap", "good", "trigger")
+              "stop1_err", "brk", "gap", "good", "trigger", "hit", "capt")
 
 
 def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(),
-             ready=lambda c: 1, arm_cycles=()):
+             ready=lambda c: 1, arm_cycles=(), capture=None, fire=None):
     """Runs both implementations; frames (completed and dropped), adoptions,
     the receiver state and frame_valid in every cycle, and the frames taken
     from and discarded in the frame register must agree. ts_clear and
     arm_cycles as for RxModel.run. Returns the per-clock trace (with the
     FrameRegister under "register") and the completed frames."""
-    got = model.run(transitions, end, ts_of, ts_clear_cycles=ts_clear, arm_cycles=arm_cycles)
+    got = model.run(transitions, end, ts_of, ts_clear_cycles=ts_clear, arm_cycles=arm_cycles,
+                    capture_at=capture, fire_at=fire)
     trace = {}
     want, adopts, want_dropped = _brute_channel(
-        transitions, sorted(pend, key=lambda p: p[0]), end, oversample, ts_of, trace=trace,
-        ts_clear=model.ts_clear, ready=ready)
+        transitions, sorted(pend, key=lambda p: p[0]), end, oversample, ts_of,
+        acc_w=model.acc_w, trace=trace, ts_clear=model.ts_clear, ready=ready,
+        capture=capture or (lambda c: 0), fire=fire or (lambda c: 1))
     register = FrameRegister(model.ts_clear)
     done_at = {f.done_cycle: f for f in got}
     valid = [register.step(c, ready(c), done_at.get(c))[0] for c in range(end)]
@@ -857,7 +965,7 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
         if following and following[0].good:
             cover["good_frame_after"] += 1
     cover["edge_loaded"] += len(trace["line_wait_edges"])
-    cover["adoption_held_off"] += bool(trace["line_wait_pending"])
+    cover["adopted_in_line_wait"] += bool(trace["line_wait_pending"])
 
 
 def _random_trial(rng):
@@ -877,6 +985,21 @@ def _random_trial(rng):
         other.baud_inc = rng.choice([2_000_000, 5_000_000, (1 << 24) - 1])
         other.two_stop ^= 1
         pend.append((rng.randint(50, 600), other))
+    # Later copies (spec 2.3): the same settings again (adopted at once in any
+    # state), the same with bits above ACC_W set, disabled, an enable with a
+    # zero increment (adopts as disabled), or the first settings back.
+    for _ in range(rng.choice([0, 0, 1, 2, 3])):
+        base = copy.deepcopy(pend[-1][1])
+        kind = rng.choice(["same", "same_high_bits", "disable", "zero_inc", "first"])
+        if kind == "same_high_bits":
+            base.baud_inc |= 1 << 30
+        elif kind == "disable":
+            base.enable = 0
+        elif kind == "zero_inc":
+            base.baud_inc = rng.choice([0, 1 << 31])
+        elif kind == "first":
+            base = copy.deepcopy(cfg)
+        pend.append((rng.randint(pend[-1][0] + 1, pend[-1][0] + 900), base))
     end = rng.randint(300, 2500)
     transitions, cycle, level = [], rng.randint(0, 40), 1
     while cycle < end:
@@ -934,7 +1057,7 @@ def _clear_oracle(frames, ts_clear, ready=lambda c: 1, end=None):
         if frame.data_done_cycle >= first:
             want["data_done_cycle"] = -1
         if frame.strobe_cycle >= first:
-            want.update(strobe_cycle=-1, trigger=0)
+            want.update(strobe_cycle=-1, trigger=0, hit=0, capt=0)
         want.update(done_cycle=-1, dropped=1, drop_cycle=first)
         dropped.append(want)
     return completed, dropped, discarded
@@ -1080,13 +1203,35 @@ def _self_check(count=300, resync_count=200):
     from collections import Counter
     from model.ot_types import ChCfg, baud_inc_for
     rng = random.Random("rx-model-self-check")
+    adopt_cover = Counter()
     for trial in range(count):
         oversample, pend, transitions, end = _random_trial(rng)
-        model = RxModel(oversample)
+        # ACC_W 16, 24 or 32: the increments keep their rate (scaled), the
+        # bits above 24 (the marks of the copies above) stay where they are.
+        acc_w = rng.choice([16, 24, 24, 32])
+        for _, item in pend:
+            low, high = item.baud_inc & 0xFFFFFF, item.baud_inc & ~0xFFFFFF
+            item.baud_inc = high | (low << (acc_w - 24) if acc_w >= 24 else low >> (24 - acc_w))
+        model = RxModel(oversample, acc_w)
         for item in pend:
             model.set_cfg(*item)
         ts_of = lambda c: 1000 + 3 * c  # noqa: E731  distinct value per cycle
-        _compare(trial, model, pend, transitions, end, oversample, ts_of)
+        phase_c, phase_f = rng.randint(1, 200), rng.randint(1, 200)
+        capture = (lambda c: (c // phase_c) % 3 != 0) if rng.random() < 0.7 else None
+        fire = (lambda c: (c // phase_f) % 2 == 0) if rng.random() < 0.7 else None
+        trace, _ = _compare(trial, model, pend, transitions, end, oversample, ts_of,
+                            capture=capture, fire=fire)
+        states = trace["states"]
+        for cycle, changed in zip(model.adopt_cycles, model.adopt_changed):
+            where = STATE_NAMES[states[cycle]]
+            adopt_cover[f"{'changed' if changed else 'unchanged'}_in_{where}"] += 1
+        adopt_cover["disabled_low_to_line_wait"] += sum(
+            1 for c in range(1, len(states)) if states[c] == LINE_WAIT and states[c - 1] == HUNT)
+    wanted = ("changed_in_HUNT", "changed_in_LINE_WAIT", "changed_in_BREAK_WAIT",
+              "unchanged_in_HUNT", "unchanged_in_DATA", "disabled_low_to_line_wait")
+    missing = [name for name in wanted if not adopt_cover[name]]
+    assert not missing, f"adoption paths not exercised: {missing} ({dict(adopt_cover)})"
+    _self_check.adopt_cover = dict(adopt_cover)
     resync_rng = random.Random("rx-model-self-check-line-wait")
     cover = Counter()
     for trial in range(resync_count):
@@ -1098,7 +1243,7 @@ def _self_check(count=300, resync_count=200):
                                  oversample, lambda c: 7 + 5 * c)
         _line_wait_cover(trace, frames, oversample, int(oversample * tick), cover)
     wanted = ("from_STOP1", "from_STOP2", "held_over_a_bit", "pulse_filtered", "edge_loaded",
-              "adoption_held_off", "good_frame_after")
+              "adopted_in_line_wait", "good_frame_after")
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"LINE_WAIT paths not exercised: {missing} ({dict(cover)})"
     _self_check.line_wait_cover = dict(cover)
@@ -1107,8 +1252,9 @@ def _self_check(count=300, resync_count=200):
     # Tick generator: count law and phase continuity against a plain loop.
     for trial in range(50):
         schedule = [(-1, rng.randint(0, 1 << 24))]
-        for _ in range(rng.randint(0, 4)):
-            schedule.append((rng.randint(0, 3000), rng.choice(
+        # distinct change cycles: two changes in one cycle have no order
+        for change in sorted(rng.sample(range(3001), rng.randint(0, 4))):
+            schedule.append((change, rng.choice(
                 [0, 1, 618475, 1 << 23, (1 << 23) + 1, (1 << 24) - 1, rng.randint(1, 1 << 24)])))
         schedule = [(c, min(v, (1 << 24) - 1)) for c, v in schedule]
         got = tick_cycles(schedule, 3000)
@@ -1125,6 +1271,6 @@ def _self_check(count=300, resync_count=200):
 
 
 if __name__ == "__main__":
-    print(f"rx_model self-check: {_self_check()} random channel streams agree, and the "
-          f"LINE_WAIT streams: {_self_check.line_wait_cover}, and the ts_clear streams: "
-          f"{_self_check.clear_cover}")
+    print(f"rx_model self-check: {_self_check()} random channel streams agree (adoptions: "
+          f"{_self_check.adopt_cover}), and the LINE_WAIT streams: "
+          f"{_self_check.line_wait_cover}, and the ts_clear streams: {_self_check.clear_cover}")

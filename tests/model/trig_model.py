@@ -7,21 +7,32 @@ cycles of its data_done, stop strobe and completion.
 import copy
 from dataclasses import dataclass
 
-from model.ot_types import ChCfg, PAR_NONE, TRIG_LEVEL, TRIG_PULSE
+from model.ot_types import ACC_W, ChCfg, PAR_NONE, TRIG_LEVEL, TRIG_PULSE
 
 DATA_BITS_MIN, DATA_BITS_MAX = 5, 9
 PAT_BYTES = 4
 HIST_DEPTH = PAT_BYTES - 1
 
 
-def clamp_ch_cfg(raw):
-    """The active copy a channel holds after adopting ``raw`` (spec 2.1)."""
+def clamp_ch_cfg(raw, acc_w=ACC_W):
+    """The active copy a channel holds after adopting ``raw`` (spec 2.1):
+    baud_inc keeps its low ACC_W bits, and an enabled channel whose
+    increment is then 0 (it could never finish a frame) reads as disabled."""
     cfg = copy.deepcopy(raw)
     cfg.data_bits = min(max(cfg.data_bits, DATA_BITS_MIN), DATA_BITS_MAX)
     if cfg.parity == 3:
         cfg.parity = PAR_NONE
     cfg.pat_len = min(cfg.pat_len, PAT_BYTES)
+    cfg.baud_inc &= (1 << acc_w) - 1
+    if cfg.baud_inc == 0:
+        cfg.enable = 0
     return cfg
+
+
+def same_settings(raw, active, acc_w=ACC_W):
+    """Spec 2.3: an adoption whose clamped pending part equals the active
+    configuration changes nothing."""
+    return clamp_ch_cfg(raw, acc_w) == active
 
 
 def width_mask(data_bits):
@@ -54,19 +65,25 @@ class MatchModel:
     data_done (it is registered there), the error terms the strobe-cycle flags.
     """
 
-    def __init__(self, ch_cfg=None, clamped=False):
+    def __init__(self, ch_cfg=None, clamped=False, acc_w=ACC_W):
         self.hist = [None] * HIST_DEPTH
+        self.acc_w = acc_w
         self.cfg = ChCfg()
         self.set_cfg(ch_cfg if ch_cfg is not None else ChCfg(), clamped)
 
     def set_cfg(self, ch_cfg, clamped=False):
         """Change the active settings without touching the history."""
-        self.cfg = copy.deepcopy(ch_cfg) if clamped else clamp_ch_cfg(ch_cfg)
+        self.cfg = copy.deepcopy(ch_cfg) if clamped else clamp_ch_cfg(ch_cfg, self.acc_w)
 
     def adopt(self, raw_cfg):
-        """Adoption: clamped copy becomes active and the history clears."""
+        """Adoption (spec 2.3): the clamped copy becomes active and the
+        history clears, unless the clamped copy equals the active settings:
+        then nothing changes. Returns whether the settings changed."""
+        if same_settings(raw_cfg, self.cfg, self.acc_w):
+            return False
         self.set_cfg(raw_cfg)
         self.clear()
+        return True
 
     def clear(self):
         self.hist = [None] * HIST_DEPTH
@@ -131,7 +148,8 @@ def adopted_configs(adopt_cycles, cfgs, initial_cfg=None):
     return pairs
 
 
-def channel_hits(frames, adopt_cycles, cfgs, initial_cfg=None, dropped=()):
+def channel_hits(frames, adopt_cycles, cfgs, initial_cfg=None, dropped=(), fire_at=None,
+                 acc_w=ACC_W):
     """Walk receiver-model frames in order and return one hit per frame.
 
     frames: RxFrame-like objects with start_cycle, data, parity_err,
@@ -141,16 +159,19 @@ def channel_hits(frames, adopt_cycles, cfgs, initial_cfg=None, dropped=()):
     receiver model's strobe-cycle flag) if the frame has it, else
     ``framing_err`` is taken as a first-stop error.
     adopt_cycles, cfgs: see adopted_configs; initial_cfg defaults to reset.
-    Each adoption clears the history and sets the settings used by the
-    frames that start after it. Sets ``frame.hit`` and ``frame.trigger`` on
-    objects that allow it; returns the list of hits.
+    Each adoption that changes the settings clears the history and sets the
+    settings used by the frames that start after it; one with unchanged
+    settings changes nothing (spec 2.3). Sets ``frame.hit`` (the channel's
+    ungated hit_o) and ``frame.trigger`` (hit & fire in the strobe cycle,
+    spec 4.5 and 12; ``fire_at(cycle)``, None: fire always 1) on objects
+    that allow it; returns the list of hits (ungated).
     dropped: frames dropped across an arm (spec 4.4), kept apart from
     ``frames``: they change no history; one whose stop strobe came before
     its clear (``strobe_cycle >= 0``) gets that strobe's hit set on it, and
     no entry in the returned list.
     """
     adoptions = adopted_configs(adopt_cycles, cfgs, initial_cfg)
-    model = MatchModel(initial_cfg if initial_cfg is not None else ChCfg())
+    model = MatchModel(initial_cfg if initial_cfg is not None else ChCfg(), acc_w=acc_w)
     hits = []
     next_adopt = 0
     struck = [(frame, True) for frame in dropped if frame.strobe_cycle >= 0]
@@ -163,19 +184,15 @@ def channel_hits(frames, adopt_cycles, cfgs, initial_cfg=None, dropped=()):
         framing1 = strobe_framing(frame)
         hit = model.strobe_hit(model.pattern_match(frame.data), frame.parity_err,
                                framing1, frame.brk)
-        if was_dropped:
-            for name in ("hit", "trigger"):
-                try:
-                    setattr(frame, name, int(hit))
-                except AttributeError:
-                    pass
-            continue
-        model.complete(frame.data, frame.good)
-        for name in ("hit", "trigger"):
+        fire = 1 if fire_at is None else int(bool(fire_at(frame.strobe_cycle)))
+        for name, value in (("hit", int(hit)), ("trigger", int(hit) & fire)):
             try:
-                setattr(frame, name, int(hit))
+                setattr(frame, name, value)
             except AttributeError:
                 pass
+        if was_dropped:
+            continue
+        model.complete(frame.data, frame.good)
         hits.append(hit)
     return hits
 
@@ -227,6 +244,22 @@ def _self_check():
     model.frame(MatchEvent(1))
     model.frame(MatchEvent(7, parity_err=1))
     assert not model.frame(MatchEvent(2))
+    # unchanged settings keep the history; changed ones clear it
+    cfg = ChCfg(enable=1, baud_inc=618475, pat_len=2, pat_byte=[1, 2, 0, 0],
+                pat_mask=[0x1FF] * 4)
+    model = MatchModel(cfg)
+    model.frame(MatchEvent(1))
+    assert not model.adopt(ChCfg(enable=1, baud_inc=618475 | (1 << 24), data_bits=8,
+                                 pat_len=2, pat_byte=[1, 2, 0, 0], pat_mask=[0x1FF] * 4))
+    assert model.frame(MatchEvent(2))
+    model.frame(MatchEvent(1))
+    assert model.adopt(ChCfg(enable=1, baud_inc=618476, pat_len=2, pat_byte=[1, 2, 0, 0],
+                             pat_mask=[0x1FF] * 4))
+    assert not model.frame(MatchEvent(2))
+    # baud_inc: bits at and above ACC_W cleared; enable with a zero increment reads disabled
+    assert clamp_ch_cfg(ChCfg(enable=1, baud_inc=1 << 24)).enable == 0
+    assert clamp_ch_cfg(ChCfg(enable=1, baud_inc=1 << 24), acc_w=32).enable == 1
+    assert clamp_ch_cfg(ChCfg(enable=1, baud_inc=0xFFFF_0005), acc_w=16).baud_inc == 5
     assert trig_out([0, 1, 0, 0], [1, 1, 1, 0], TRIG_LEVEL) == [0, 0, 1, 1, 0]
     assert trig_out([0, 1, 0, 1], [1, 1, 1, 1], TRIG_PULSE) == [0, 0, 1, 0, 1]
 

@@ -4,7 +4,8 @@
 // ts_o and ts_i hold k + 1, modulo 2^40. ts_clear_i goes to the channel only,
 // driven by the test in every cycle of its window (three cycles per arm, as
 // the controller's ts_clear_o): the counter keeps counting, so records still
-// show their start edge's cycle.
+// show their start edge's cycle. capture_i and fire_i stand in for the
+// controller's capture and fire signals.
 module tb_ot_channel
   import ot_pkg::*;
 #(
@@ -17,9 +18,12 @@ module tb_ot_channel
     input  ch_cfg_t           pend_cfg_i,
     input  logic              pend_i,
     input  logic              ts_clear_i,
+    input  logic              capture_i,
+    input  logic              fire_i,
     input  logic              frame_ready_i,
     output logic              adopt_o,
     output logic              hit_o,
+    output logic              inflight_o,
     output logic              frame_valid_o,
     output frame_t            frame_o,
     output logic    [TsW-1:0] ts_o
@@ -48,9 +52,12 @@ module tb_ot_channel
       .pend_i(pend_i),
       .ts_i(ts_q),
       .ts_clear_i(ts_clear_i),
+      .capture_i(capture_i),
+      .fire_i(fire_i),
       .frame_ready_i(frame_ready_i),
       .adopt_o(adopt_o),
       .hit_o(hit_o),
+      .inflight_o(inflight_o),
       .frame_valid_o(frame_valid_o),
       .frame_o(frame_o)
   );

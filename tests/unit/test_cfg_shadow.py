@@ -15,7 +15,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from model.ot_types import ACC_W, ChCfg, GlbCfg, pack_cfg, unpack_cfg
+from model.ot_types import BAUD_INC_W, ChCfg, GlbCfg, pack_cfg, unpack_cfg
 
 N_CH = 4
 RESET_CYCLES = 4
@@ -43,7 +43,7 @@ class ShadowModel:
 
 
 def random_cfg(rng):
-    chans = [ChCfg(enable=rng.getrandbits(1), baud_inc=rng.getrandbits(ACC_W),
+    chans = [ChCfg(enable=rng.getrandbits(1), baud_inc=rng.getrandbits(BAUD_INC_W),
                    data_bits=rng.getrandbits(4), parity=rng.getrandbits(2),
                    two_stop=rng.getrandbits(1), pat_len=rng.getrandbits(3),
                    pat_byte=[rng.getrandbits(9) for _ in range(4)],
@@ -53,7 +53,8 @@ def random_cfg(rng):
              for _ in range(N_CH)]
     glb = GlbCfg(ring_base=rng.getrandbits(32), ring_size=rng.getrandbits(32),
                  pre_depth=rng.getrandbits(6), trig_mode=rng.getrandbits(1),
-                 flush_timeout=rng.getrandbits(16))
+                 flush_timeout=rng.getrandbits(16), post_count=rng.getrandbits(32),
+                 trig_count=rng.getrandbits(16))
     return pack_cfg(chans, glb)
 
 

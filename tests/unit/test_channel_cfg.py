@@ -1,8 +1,10 @@
-"""ot_channel: configuration adoption (spec 2.3), trigger behaviour (spec 5) and
-frames across an arm (spec 4.4). UART frames on rx_i at 1 Mbaud; pend_i /
-pend_cfg_i driven as ot_cfg_shadow drives them, ts_clear_i as the controller's
-ts_clear_o (three cycles per arm); adopt_o, hit_o and every frame checked
-against the receiver and trigger models, cycle for cycle.
+"""ot_channel: configuration adoption (spec 2.1, 2.3), trigger behaviour (spec
+5), frames across an arm (spec 4.4) and the capture bit and in-flight flag
+(spec 4.5, 7.3). UART frames on rx_i at 1 Mbaud; pend_i / pend_cfg_i driven
+as ot_cfg_shadow drives them, ts_clear_i as the controller's ts_clear_o
+(three cycles per arm), capture_i and fire_i as the controller's capture and
+fire, frame_ready_i as the packer's grant; adopt_o, hit_o, inflight_o and
+every frame checked against the receiver and trigger models, cycle for cycle.
 """
 BUILD = {
     "toplevel": "tb_ot_channel",
@@ -10,7 +12,9 @@ BUILD = {
                 "rtl/ot_glitch_filter.sv", "rtl/ot_uart_rx.sv", "rtl/ot_trig_match.sv",
                 "rtl/ot_channel.sv", "tests/unit/tb_ot_channel.sv"],
     "variants": [{"name": "os16", "parameters": {"OVERSAMPLE": 16}},
-                 {"name": "os8", "parameters": {"OVERSAMPLE": 8}}],
+                 {"name": "os8", "parameters": {"OVERSAMPLE": 8}},
+                 {"name": "acc_w32", "parameters": {"OVERSAMPLE": 16, "ACC_W": 32}},
+                 {"name": "acc_w16", "parameters": {"OVERSAMPLE": 16, "ACC_W": 16}}],
     "timeout_s": 300,
 }
 
@@ -26,7 +30,8 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer, ValueChange, with_ti
 from cocotbext.uart import UartSource
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, baud_inc_for
-from model.rx_model import RxModel, ts_clear_window
+from model.rx_model import (BREAK_WAIT, HUNT, LINE_WAIT, FrameRegister, RxModel,
+                            inflight_cycles, ts_clear_window)
 from model.trig_model import channel_hits, clamp_ch_cfg
 
 CLK_NS = 20
@@ -35,8 +40,10 @@ BAUD = 1_000_000
 BIT_NS = 1_000_000_000 // BAUD  # 50 clocks: every line change stays on the falling edge
 BIT_CYCLES = BIT_NS // CLK_NS
 SLOW_BAUD = 500_000             # a second rate for an adoption that changes baud_inc
-OVERSAMPLE = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}")).get("OVERSAMPLE", 16)
-BAUD_INC = baud_inc_for(BAUD, OVERSAMPLE)
+PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
+OVERSAMPLE = PARAMS.get("OVERSAMPLE", 16)
+ACC_W = PARAMS.get("ACC_W", 24)
+BAUD_INC = baud_inc_for(BAUD, OVERSAMPLE, acc_w=ACC_W)
 RESET_CYCLES = 4
 FULL_MASK = 0x1FF
 
@@ -78,6 +85,12 @@ class ChannelBench:
         self.rx_changes = []    # (sim time ns, level)
         self.errors = []
         self.sources = {}
+        # capture_i, fire_i and frame_ready_i per cycle (the controller and
+        # the packer); inflight_o seen per cycle
+        self.capture_fn = lambda cycle: 0
+        self.fire_fn = lambda cycle: 1
+        self.ready_fn = lambda cycle: 1
+        self.inflight = set()
 
     async def start(self):
         dut = self.dut
@@ -86,6 +99,8 @@ class ChannelBench:
         dut.pend_i.value = 0
         dut.pend_cfg_i.value = ChCfg().pack()
         dut.ts_clear_i.value = 0
+        dut.capture_i.value = 0
+        dut.fire_i.value = 1
         dut.frame_ready_i.value = 1
         Clock(dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
         for _ in range(RESET_CYCLES):
@@ -120,6 +135,9 @@ class ChannelBench:
             dut.pend_i.value = pend
             dut.pend_cfg_i.value = pend_cfg.pack()
             dut.ts_clear_i.value = int(self.cycle in self.clear_cycles)
+            dut.capture_i.value = int(bool(self.capture_fn(self.cycle)))
+            dut.fire_i.value = int(bool(self.fire_fn(self.cycle)))
+            dut.frame_ready_i.value = int(bool(self.ready_fn(self.cycle)))
             applied = self.apply_queue.pop(0) if self.apply_queue else None
             if applied is not None:
                 self.apply_cycles.append(self.cycle)
@@ -131,6 +149,8 @@ class ChannelBench:
                     self.errors.append(f"cycle {self.cycle}: adopt_o without pend_i")
             if int(dut.hit_o.value):
                 self.hits.append(self.cycle)
+            if int(dut.inflight_o.value):
+                self.inflight.add(self.cycle)
             if int(dut.frame_valid_o.value) and int(dut.frame_ready_i.value):
                 self.frames.append((self.cycle, Frame.unpack(int(dut.frame_o.value))))
 
@@ -237,12 +257,19 @@ class ChannelBench:
         Returns the model frames (with hit set) for scenario checks."""
         await self.idle(4)
         end_cycle = self.cycle  # every cycle below this one has been observed
-        model = RxModel(oversample=OVERSAMPLE)
+        model = RxModel(oversample=OVERSAMPLE, acc_w=ACC_W)
         for pending_from, cfg in self.cfg_log:
             model.set_cfg(pending_from, cfg)
         frames = model.run(self.transitions(), end_cycle, ts_of=lambda c: c + 1,
-                           ts_clear_cycles=sorted(self.clear_cycles))
-        hits = channel_hits(frames, model.adopt_cycles, self.cfg_log, initial_cfg)
+                           ts_clear_cycles=sorted(self.clear_cycles),
+                           capture_at=self.capture_fn)
+        hits = channel_hits(frames, model.adopt_cycles, self.cfg_log, initial_cfg,
+                            fire_at=self.fire_fn, acc_w=ACC_W)
+        register = FrameRegister(model.ts_clear)
+        done_at = {f.done_cycle: f for f in frames}
+        for cycle in range(end_cycle):
+            register.step(cycle, int(bool(self.ready_fn(cycle))), done_at.get(cycle))
+        taken_at = {id(f): c for c, f in register.taken}
         log = self.dut._log
         assert not self.errors, f"{label}: " + "; ".join(self.errors)
         got_adopts = [c for c in self.adopts if c < end_cycle]
@@ -260,14 +287,25 @@ class ChannelBench:
         for index, ((cycle, got), want) in enumerate(zip(got_frames, frames)):
             expected = Frame(ts=want.ts, data=want.data, parity_err=want.parity_err,
                              framing_err=want.framing_err, brk=want.brk,
-                             trigger=int(hit_of(want)), gap=want.gap)
+                             trigger=want.trigger, gap=want.gap, capt=want.capt)
             assert got == expected, (
                 f"{label}: frame {index} taken in cycle {cycle}: {got}, model {expected} "
                 f"(strobe {want.strobe_cycle}, done {want.done_cycle})")
-            assert cycle == want.done_cycle + 1, (
-                f"{label}: frame {index} valid in cycle {cycle}, model {want.done_cycle + 1}")
-        log.info("%s: %d frames, %d hits, adoptions %s agree with the model",
-                 label, len(frames), len(want_hits), model.adopt_cycles)
+            assert cycle == taken_at.get(id(want)), (
+                f"{label}: frame {index} taken in cycle {cycle}, model "
+                f"{taken_at.get(id(want))} (done {want.done_cycle})")
+        want_inflight, still_open = inflight_cycles(frames, register, model.dropped)
+        got_inflight = {c for c in self.inflight if c < end_cycle}
+        assert not still_open, f"{label}: captured frames still in flight at the end: {still_open}"
+        if got_inflight != want_inflight:
+            first = min(got_inflight ^ want_inflight)
+            raise AssertionError(
+                f"{label}: inflight_o differs from the model first in cycle {first}: design "
+                f"{int(first in got_inflight)}, model {int(first in want_inflight)}")
+        log.info("%s: %d frames (%d captured, %d flagged), %d hits, %d in-flight cycles, "
+                 "adoptions %s agree with the model", label, len(frames),
+                 sum(f.capt for f in frames), sum(f.trigger for f in frames), len(want_hits),
+                 len(want_inflight), model.adopt_cycles)
         return frames, model
 
 
@@ -324,9 +362,11 @@ async def test_apply_idle_timing(dut):
 async def test_apply_midframe(dut):
     """Apply during a frame: the frame finishes under the old settings (data
     bits, parity, stop bits, pattern), adoption at the next idle point, the
-    next frame under the new ones. Also applies during a second stop bit,
-    during a break, and one that changes the rate (the frame in flight keeps
-    the old rate). Cover: cp_cfg_apply_midframe.
+    next frame under the new ones. Also applies during a second stop bit and
+    one that changes the rate (the frame in flight keeps the old rate). An
+    apply during a break is adopted at once (BREAK_WAIT is an idle point,
+    spec 2.3), and the break still gives one record and nothing until the
+    line idles. Cover: cp_cfg_apply_midframe, cp_cfg_adopt_break_wait.
     """
     bench = ChannelBench(dut)
     await bench.start()
@@ -341,7 +381,7 @@ async def test_apply_midframe(dut):
          ch_cfg(data_bits=5, **pattern(0x15), trig_break_en=1)),
         (None, dict(data=0x15, data_bits=5), ch_cfg(data_bits=6, two_stop=1, **pattern(0x3F))),
         (None, dict(data=0x3F, data_bits=6, stop_bits=2),
-         ch_cfg(baud_inc=baud_inc_for(SLOW_BAUD, OVERSAMPLE), **pattern(0x66))),
+         ch_cfg(baud_inc=baud_inc_for(SLOW_BAUD, OVERSAMPLE, acc_w=ACC_W), **pattern(0x66))),
         # the rate itself changes only at the idle point
         (None, dict(data=0x66, baud=SLOW_BAUD), ch_cfg(**pattern(0x55))),
         (None, dict(data=0x55), None),
@@ -360,12 +400,12 @@ async def test_apply_midframe(dut):
             midframe.append(await bench.apply(new_cfg))
         await sender
         await bench.idle()
-    # an apply during a break: adoption only once the line has idled
+    # an apply during a break, after its stop position: adopted at once
     await bench.apply(ch_cfg(data_bits=5, trig_break_en=1))
     await bench.idle(1)
     breaker = cocotb.start_soon(bench.send_break(20))
-    await bench.cycles(10 * BIT_CYCLES)
-    midframe.append(await bench.apply(ch_cfg(**pattern(0x55))))
+    await bench.cycles(12 * BIT_CYCLES)
+    in_break = await bench.apply(ch_cfg(**pattern(0x55)))
     await breaker
     await bench.idle(2)
     await bench.send(0x55)
@@ -379,7 +419,11 @@ async def test_apply_midframe(dut):
     assert [f.data for f in frames[:7]] == [0x55, 0x2A, 0x1A5, 0x15, 0x3F, 0x66, 0x55]
     assert all(hit_of(f) for f in frames[:7]), "model: a frame under its own pattern missed"
     assert [f.data for f in frames[-2:]] == [0x55, 0x66] and not hit_of(frames[-1])
+    assert in_break + 1 in model.adopt_cycles, "model: apply in a break not adopted at once"
+    assert model.engine.state_at(in_break + 1) == BREAK_WAIT, "model: apply not in BREAK_WAIT"
+    assert [f.brk for f in frames[-3:]] == [1, 0, 0], "model: not one break record"
     dut._log.info("cover: cp_cfg_apply_midframe")
+    dut._log.info("cover: cp_cfg_adopt_break_wait")
 
 
 @cocotb.test(timeout_time=3, timeout_unit="ms")
@@ -415,30 +459,53 @@ async def test_apply_twice(dut):
     dut._log.info("cover: cp_cfg_apply_twice")
 
 
-@cocotb.test(timeout_time=3, timeout_unit="ms")
+@cocotb.test(timeout_time=4, timeout_unit="ms")
 async def test_adoption_clears_history(dut):
-    """A pattern spanning an adoption does not match, even when the new
-    settings equal the old; the whole pattern after it does.
-    Cover: cp_match_clear (adoption).
+    """A pattern spanning an adoption that changes the settings does not
+    match; one spanning an apply of unchanged settings (spec 2.3, also with
+    baud_inc bits above ACC_W set, which the clamp clears) does. An
+    unchanged apply during the last frame of a pattern is adopted in the
+    next cycle (any receiver state) and keeps the compare in flight.
+    Cover: cp_match_clear (adoption), cp_cfg_unchanged_history,
+    cp_cfg_unchanged_midframe.
     """
     bench = ChannelBench(dut)
     await bench.start()
     await bench.cycles(3)
     cfg = ch_cfg(**pattern(0x31, 0x32, 0x33))
+    other = ch_cfg(idle_gap=1, **pattern(0x31, 0x32, 0x33))
+    high_bits = copy.deepcopy(other)
+    high_bits.baud_inc |= 1 << ACC_W if ACC_W < 32 else 0
     await bench.apply(cfg)
     await bench.idle(1)
-    for values, adopt_after in (((0x31,), True), ((0x32, 0x33), False),
-                                ((0x31, 0x32), True), ((0x33,), False),
-                                ((0x31, 0x32, 0x33), False)):
+    unchanged = []
+    for values, then in (((0x31,), cfg), ((0x32, 0x33), None),
+                         ((0x31, 0x32), other), ((0x33,), None),
+                         ((0x31,), high_bits), ((0x32, 0x33), None)):
         for value in values:
             await bench.send(value)
         await bench.idle(1)
-        if adopt_after:
-            await bench.apply(cfg)
+        if then is not None:
+            applied = await bench.apply(then)
+            if then is not other:
+                unchanged.append(applied)
             await bench.idle(1)
-    frames, _ = await bench.finish_and_check("history")
-    assert [hit_of(f) for f in frames] == [0] * 8 + [1]
+    await bench.send(0x31)
+    await bench.send(0x32)
+    sender = cocotb.start_soon(bench.send(0x33))
+    await bench.cycles(4 * BIT_CYCLES)
+    in_frame = await bench.apply(high_bits)
+    await sender
+    frames, model = await bench.finish_and_check("history")
+    assert [hit_of(f) for f in frames] == [0, 0, 1, 0, 0, 0, 0, 0, 1, 0, 0, 1], \
+        "model: history not as the spec gives it"
+    for applied in unchanged + [in_frame]:
+        assert applied + 1 in model.adopt_cycles, "model: unchanged apply not adopted at once"
+    assert model.engine.state_at(in_frame + 1) not in (HUNT, BREAK_WAIT, LINE_WAIT), \
+        "model: the apply was not inside the frame"
     dut._log.info("cover: cp_match_clear (adoption)")
+    dut._log.info("cover: cp_cfg_unchanged_history")
+    dut._log.info("cover: cp_cfg_unchanged_midframe")
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -511,11 +578,18 @@ async def test_clamped_settings(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_random(dut):
     """Random formats, patterns, errors, breaks and applies at random
-    moments (idle or mid-frame) against the models on a fixed seed.
-    Cover: cp_cfg_apply_midframe, cp_cfg_apply_twice, cp_match_clear.
+    moments (idle or mid-frame), some of them of the active settings again
+    (unchanged: adopted at once, history kept), with capture_i and fire_i
+    in random stretches, against the models on a fixed seed.
+    Cover: cp_cfg_apply_midframe, cp_cfg_apply_twice, cp_match_clear,
+    cp_cfg_unchanged_midframe.
     """
     rng = random.Random("channel-cfg-random")
     bench = ChannelBench(dut)
+    capture_map = bytearray(rng.random() < 0.5 for _ in range(200_000 // 64 + 1))
+    fire_map = bytearray(rng.random() < 0.7 for _ in range(200_000 // 32 + 1))
+    bench.capture_fn = lambda c: capture_map[(c // 64) % len(capture_map)]
+    bench.fire_fn = lambda c: fire_map[(c // 32) % len(fire_map)]
     await bench.start()
     await bench.cycles(3)
 
@@ -535,7 +609,7 @@ async def test_random(dut):
     await bench.apply(cfg)
     await bench.idle(1)
     active, pending = (cfg, alphabet), None
-    midframe = twice = 0
+    midframe = twice = again = 0
     for _ in range(45):
         cfg_now, alphabet_now = active
         fmt = dict(data_bits=cfg_now.data_bits, parity=cfg_now.parity,
@@ -565,12 +639,18 @@ async def test_random(dut):
                 pending = random_cfg()
                 await bench.apply(pending[0])
                 twice += 1
+        elif rng.random() < 0.25:
+            # the active settings again, somewhere in this frame
+            await bench.cycles(rng.randint(BIT_CYCLES, 9 * BIT_CYCLES))
+            await bench.apply(active[0])
+            again += 1
         await sender
         await bench.idle(2)
         if pending is not None:
             active, pending = pending, None
     await bench.finish_and_check("random")
-    dut._log.info("random: %d applies during frames, %d second applies", midframe, twice)
+    dut._log.info("random: %d applies during frames, %d second applies, %d unchanged",
+                  midframe, twice, again)
     if midframe:
         dut._log.info("cover: cp_cfg_apply_midframe (random)")
     if twice:
@@ -628,3 +708,217 @@ async def test_frames_across_arm(dut):
     dut._log.info("across arm: clears in cycles %s, %d frames dropped, %d kept", clears,
                   len(model.dropped), len(frames))
     dut._log.info("cover: cp_arm_across_frame (channel)")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_adopt_in_break_and_line_wait(dut):
+    """Adoption at every idle point (spec 2.3): an apply while the receiver
+    waits in BREAK_WAIT (line held low long after a break) and one while it
+    waits in LINE_WAIT (a low stop bit held for several bit times) are
+    adopted in the cycle after the apply; neither creates a record, the
+    break gives one record, the framing error one, and the frames after the
+    line idles decode under the new format. Cover: cp_cfg_adopt_break_wait,
+    cp_cfg_adopt_line_wait.
+    """
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.cycles(3)
+    await bench.apply(ch_cfg(trig_break_en=1, trig_framing_en=1))
+    await bench.idle(1)
+    # Break held 30 bit times; apply 7E2 in the middle of the low stretch.
+    breaker = cocotb.start_soon(bench.send_levels([0] * 30 + [1]))
+    await bench.cycles(20 * BIT_CYCLES)
+    in_break = await bench.apply(ch_cfg(data_bits=7, parity=PAR_EVEN, two_stop=1,
+                                        trig_framing_en=1, **pattern(0x2B)))
+    await breaker
+    await bench.idle(2)
+    await bench.send(0x2B, data_bits=7, parity=PAR_EVEN, stop_bits=2)
+    await bench.idle(1)
+    # A low second stop bit held 6 bit times: LINE_WAIT; apply 9N1 in it.
+    sender = cocotb.start_soon(bench.send_bad_stop(0x15, data_bits=7, parity=PAR_EVEN,
+                                                   stop_bits=2, bad_stop=2, low_bits=6))
+    await bench.cycles(14 * BIT_CYCLES)
+    in_line_wait = await bench.apply(ch_cfg(data_bits=9, **pattern(0x1C3)))
+    await sender
+    await bench.idle(1)
+    await bench.send(0x1C3, data_bits=9)
+    await bench.send(0x0F0, data_bits=9)
+    frames, model = await bench.finish_and_check("break and line wait")
+    for applied, state in ((in_break, BREAK_WAIT), (in_line_wait, LINE_WAIT)):
+        assert applied + 1 in model.adopt_cycles, f"model: apply in cycle {applied} deferred"
+        assert model.engine.state_at(applied + 1) == state, "model: apply not where meant"
+    got = [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
+    assert got == [(0, 0, 0, 1), (0x2B, 0, 0, 0), (0x15, 0, 1, 0), (0x1C3, 0, 0, 0),
+                   (0x0F0, 0, 0, 0)], f"model: frames {got}"
+    # a second-stop framing error fires no trigger (spec 5.1)
+    assert [hit_of(f) for f in frames] == [1, 1, 0, 1, 0]
+    dut._log.info("cover: cp_cfg_adopt_break_wait")
+    dut._log.info("cover: cp_cfg_adopt_line_wait")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_adopt_and_start_same_cycle(dut):
+    """Adoption wins over a start (spec 2.3): applies swept one clock at a
+    time across a frame's start edge, alternating between two patterns, so
+    that some adoption falls in the cycle in which HUNT first sees the
+    filtered line low; the frame then starts in the next cycle under the new
+    settings, keeps its timestamp and matches the new pattern. An unchanged
+    apply in that cycle does not hold the start. Against the model, cycle
+    for cycle. Cover: cp_cfg_adopt_start_cycle.
+    """
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.cycles(3)
+    first, second = ch_cfg(**pattern(0x41)), ch_cfg(**pattern(0x42))
+    await bench.apply(first)
+    await bench.idle(1)
+    current = first
+    for offset in range(0, 30):
+        for unchanged in (False, True):
+            new = current if unchanged else (second if current is first else first)
+            value = 0x41 if new is first else 0x42
+            sender = cocotb.start_soon(bench.send(value))
+            await bench.cycles(offset)
+            await bench.apply(new)
+            current = new
+            await sender
+            await bench.idle(2)
+    frames, model = await bench.finish_and_check("adopt and start")
+    falls = [cycle for cycle, level in model.line_changes if level == 0]
+    held = [c for c, changed in zip(model.adopt_cycles, model.adopt_changed)
+            if changed and c in falls]
+    passed = [c for c, changed in zip(model.adopt_cycles, model.adopt_changed)
+              if not changed and c in falls]
+    starts = {f.start_cycle for f in frames}
+    assert held, "no changing adoption met the first cycle of a low filtered line"
+    assert all(c + 1 in starts for c in held), "model: held start not in the next cycle"
+    assert passed and all(c in starts for c in passed), "model: unchanged adoption held a start"
+    by_start = {f.start_cycle: f for f in frames}
+    assert all(hit_of(by_start[c + 1]) for c in held), \
+        "model: a held frame did not run under the new pattern"
+    dut._log.info("adoption in a start cycle: %d held (changing), %d passed (unchanged)",
+                  len(held), len(passed))
+    dut._log.info("cover: cp_cfg_adopt_start_cycle")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def test_disable_and_zero_increment(dut):
+    """A channel disabled while its line is held low adopts at once and
+    gives no record, then nothing while the line is low or when frames come;
+    enabled while the line is low it waits in LINE_WAIT and starts on the
+    next real start edge. enable with baud_inc 0, or with only bits at and
+    above ACC_W set, adopts as disabled (spec 2.1): no frame is received.
+    Cover: cp_cfg_disable_low_line, cp_cfg_zero_inc_disabled.
+    """
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.cycles(3)
+    await bench.apply(ch_cfg(trig_break_en=1))
+    await bench.idle(1)
+    await bench.send(0x11)
+    # Line low (a break): disable in the middle of it, still low afterwards.
+    bench.dut.rx_i.value = 0
+    await bench.cycles(30 * BIT_CYCLES)
+    off = await bench.apply(ch_cfg(enable=0, trig_break_en=1))
+    await bench.cycles(10 * BIT_CYCLES)
+    bench.dut.rx_i.value = 1
+    await bench.idle(2)
+    await bench.send(0x22)
+    # Enabled while the line is low: the low stretch gives no frame.
+    bench.dut.rx_i.value = 0
+    await bench.cycles(5 * BIT_CYCLES + 7)
+    on_low = await bench.apply(ch_cfg(trig_break_en=1))
+    await bench.cycles(20 * BIT_CYCLES)
+    bench.dut.rx_i.value = 1
+    await bench.idle(2)
+    await bench.send(0x33)
+    await bench.idle(1)
+    # Zero increments: disabled; frames sent are not received.
+    zero_applies = []
+    for inc in (0, 1 << ACC_W if ACC_W < 32 else 0, (1 << 31) | (1 << ACC_W) if ACC_W < 31 else 0):
+        zero_applies.append(await bench.apply(ch_cfg(baud_inc=inc)))
+        await bench.idle(1)
+        await bench.send(0x44)
+        await bench.idle(1)
+    await bench.apply(ch_cfg())
+    await bench.idle(1)
+    await bench.send(0x55)
+    frames, model = await bench.finish_and_check("disable")
+    assert off + 1 in model.adopt_cycles and on_low + 1 in model.adopt_cycles
+    assert model.engine.state_at(on_low + 2) == LINE_WAIT, "model: enabled on a low line"
+    got = [(f.data, f.brk) for f in frames]
+    assert got == [(0x11, 0), (0, 1), (0x33, 0), (0x55, 0)], f"model: frames {got}"
+    for applied in zero_applies:
+        assert clamp_ch_cfg(ch_cfg(baud_inc=0)).enable == 0
+        assert applied + 1 in model.adopt_cycles
+    dut._log.info("cover: cp_cfg_disable_low_line")
+    dut._log.info("cover: cp_cfg_zero_inc_disabled")
+
+
+@cocotb.test(timeout_time=12, timeout_unit="ms")
+async def test_capture_and_inflight(dut):
+    """capt and inflight (spec 4.5, 7.3) and the trigger field = hit & fire
+    (spec 12): capture_i and fire_i in random stretches, frame_ready_i with
+    random grant delays of up to three cycles; one- and two-stop frames,
+    pattern hits, errors and breaks. frame.capt, frame.trigger, hit_o
+    (ungated) and inflight_o against the model in every cycle; a two-stop
+    frame whose strobe came with capture high keeps capt when capture falls
+    before its second stop bit. Cover: cp_rx_capt, cp_rx_inflight.
+    """
+    rng = random.Random("channel-cfg-capture-inflight")
+    bench = ChannelBench(dut)
+    capture_runs = []
+    level, cycle = 0, 0
+    while cycle < 400_000:
+        length = rng.choice([3, 20, 30, 45, 200, 700])
+        capture_runs.append((cycle, cycle + length, level))
+        cycle += length
+        level ^= 1
+    capture_map = bytearray(400_000)
+    for begin, end, value in capture_runs:
+        capture_map[begin:end] = bytes([value]) * (end - begin)
+    fire_map = bytearray(rng.random() < 0.6 for _ in range(400_000))
+    ready_map = bytearray(400_000)
+    low = 0
+    for index in range(400_000):
+        ready_map[index] = int(low >= 3 or rng.random() < 0.4)
+        low = 0 if ready_map[index] else low + 1
+    bench.capture_fn = lambda c: capture_map[c] if 0 <= c < len(capture_map) else 0
+    bench.fire_fn = lambda c: fire_map[c] if 0 <= c < len(fire_map) else 1
+    bench.ready_fn = lambda c: ready_map[c] if 0 <= c < len(ready_map) else 1
+    await bench.start()
+    await bench.cycles(3)
+    for two_stop in (0, 1):
+        await bench.apply(ch_cfg(two_stop=two_stop, parity=PAR_EVEN, trig_parity_en=1,
+                                 trig_framing_en=1, trig_break_en=1, **pattern(0x5A)))
+        await bench.idle(1)
+        for _ in range(40):
+            roll = rng.random()
+            stop_bits = 1 + two_stop
+            if roll < 0.1:
+                await bench.send_break(14)
+                await bench.idle(2)
+            elif roll < 0.2:
+                await bench.send(rng.getrandbits(8), parity=PAR_EVEN, stop_bits=stop_bits,
+                                 bad_parity=1)
+            elif roll < 0.3:
+                await bench.send_bad_stop(rng.getrandbits(8) | 1, parity=PAR_EVEN,
+                                          stop_bits=stop_bits, bad_stop=rng.randint(1, stop_bits))
+                await bench.idle(1)
+            else:
+                await bench.send(rng.choice([0x5A, rng.getrandbits(8)]), parity=PAR_EVEN,
+                                 stop_bits=stop_bits)
+            if rng.random() < 0.3:
+                await bench.cycles(rng.randint(1, 3 * BIT_CYCLES))
+    frames, _ = await bench.finish_and_check("capture and inflight")
+    captured = [f for f in frames if f.capt]
+    assert captured and len(captured) < len(frames), "capture stretches did not vary"
+    gated = [f for f in frames if f.hit and not f.trigger]
+    assert gated and any(f.trigger for f in frames), "fire did not gate some hit"
+    kept = [f for f in captured if f.cfg.two_stop and not capture_map[f.done_cycle]]
+    dut._log.info("capture: %d of %d frames captured, %d hits not fired, %d two-stop frames "
+                  "kept capt past a fall of capture", len(captured), len(frames), len(gated),
+                  len(kept))
+    assert kept, "no two-stop frame saw capture fall between its stop bits"
+    dut._log.info("cover: cp_rx_capt")
+    dut._log.info("cover: cp_rx_inflight")

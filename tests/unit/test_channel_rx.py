@@ -13,8 +13,11 @@ BUILD = {
         {"name": "os8", "parameters": {"OVERSAMPLE": 8}},
         {"name": "t2_minus2", "parameters": {"OVERSAMPLE": 16}},
         {"name": "t2_plus2", "parameters": {"OVERSAMPLE": 16}},
+        {"name": "t3_os8", "parameters": {"OVERSAMPLE": 8}},
+        {"name": "t2_os8_minus", "parameters": {"OVERSAMPLE": 8}},
+        {"name": "t2_os8_plus", "parameters": {"OVERSAMPLE": 8}},
     ],
-    "timeout_s": 420,
+    "timeout_s": 1500,
 }
 
 import ast
@@ -139,6 +142,8 @@ class ChannelBench:
         dut.pend_cfg_i.value = 0
         dut.pend_i.value = 0
         dut.ts_clear_i.value = 0    # no arm here: every frame is kept
+        dut.capture_i.value = 0     # no capture: no frame has capt, nothing in flight
+        dut.fire_i.value = 1        # every hit fires
         dut.frame_ready_i.value = 0
         await Timer(1, unit="ns")
         Clock(dut.clk_i, 20, unit="ns").start(start_high=False)
@@ -238,7 +243,7 @@ class ChannelBench:
         for index, (want, (cycle, got)) in enumerate(zip(expected, seen)):
             want_frame = Frame(ts=want.ts, data=want.data, parity_err=want.parity_err,
                                framing_err=want.framing_err, brk=want.brk,
-                               trigger=want.trigger, gap=want.gap)
+                               trigger=want.trigger, gap=want.gap, capt=want.capt)
             assert cycle == want.done_cycle + 1 and got == want_frame, (
                 f"{label}: frame {index}: valid from cycle {cycle} {got}; model: "
                 f"valid from {want.done_cycle + 1} {want_frame} (start {want.start_cycle}, "
@@ -413,10 +418,11 @@ async def glitches_under_and_over_the_limit(dut):
     await Timer(bit_ps * 2, unit="ps")
     bench.check("pulses under the limit inside frames")
     assert len(bench.frames) == len(sent), f"{len(bench.frames)} frames for {len(sent)} sent"
-    # At 8x the filter's three-tick latency is 3/8 of a bit: a pulse that
-    # starts within it after a bit's leading edge delays that edge past the
-    # bit centre (spec 4.2 claims the centres are kept). Counted apart.
-    near_edge_ticks = 3 if OS == 8 else 0
+    # Pulses that start within three ticks after a bit's leading edge move
+    # the filter's flip most (spec 4.2); at 8x the samples are voted from the
+    # synchronized line for that reason (spec 4.3). Counted apart, both held
+    # to zero.
+    near_edge_ticks = 3
     misses = {"near": 0, "inside": 0}
     placements = {"near": 0, "inside": 0}
     for (cycle, frame), data, (position, width, into_bit) in zip(bench.frames, sent, placed):
@@ -431,11 +437,12 @@ async def glitches_under_and_over_the_limit(dut):
     dut._log.info("T3 %dx in frames: %d pulses under two ticks (%d in the start bit, %d in data "
                   "bits): %d frames changed", OS, len(placed), in_start, len(placed) - in_start,
                   misses["near"] + misses["inside"])
-    if OS == 8:
-        dut._log.info("T3 8x: pulses starting within 3 ticks after a bit edge: %d of %d frames "
-                      "changed; later in the bit: %d of %d", misses["near"], placements["near"],
-                      misses["inside"], placements["inside"])
+    dut._log.info("T3 %dx: pulses starting within 3 ticks after a bit edge: %d of %d frames "
+                  "changed; later in the bit: %d of %d", OS, misses["near"], placements["near"],
+                  misses["inside"], placements["inside"])
     assert misses["inside"] == 0, f"T3: {misses['inside']} frames changed by pulses under two ticks"
+    assert misses["near"] == 0, (f"T3: {misses['near']} frames changed by pulses under two ticks "
+                                 f"within three ticks after a bit edge")
     dut._log.info("cover: cp_rx_glitch_start_under")
     # Over the limit: high pulses of 3 to 3.5 ticks across the re-qualification
     # point of the start bit, then low pulses of the same length on the line.
@@ -611,9 +618,11 @@ async def framing_resync(dut):
     with framing_err, for the bad frame, then the good frame with the
     timestamp of its own start edge on rx_i. High pulses shorter than two
     ticks inside the low stretch (the filter removes them) leave the receiver
-    in LINE_WAIT: no record starts there. An apply made while it waits is
-    adopted only after rx_i has risen (LINE_WAIT is no idle point, spec 2.3);
-    everything, adoption cycles included, also against the model."""
+    in LINE_WAIT: no record starts there. An apply made while it waits (a
+    change of idle_gap) is adopted in the next cycle (LINE_WAIT is an idle
+    point, spec 2.3) and the receiver still waits for the line to rise;
+    everything, adoption cycles included, also against the model.
+    Cover: cp_cfg_adopt_line_wait (channel)."""
     rng = random.Random(f"channel-rx-framing-resync-os{OS}")
     bench = ChannelBench(dut)
     await bench.start()
@@ -631,6 +640,10 @@ async def framing_resync(dut):
                       idle_gap=1)
         await bench.apply(cfg)
         for extra_bits, pulses, high_ticks, apply_while_low in RESYNC_CASES:
+            # Each apply in LINE_WAIT changes the settings (idle_gap 1 <-> 2),
+            # which leaves the frame format as it is.
+            cfg = cfg_for(data_bits=bits, parity=parity, two_stop=two_stop, trig_framing_en=1,
+                          idle_gap=3 - cfg.idle_gap) if apply_while_low else cfg
             # Nonzero data: a low first stop bit after zero data is a break.
             bad, good = rng.getrandbits(bits) | 1, rng.getrandbits(bits)
             await bench.off_edge()
@@ -655,9 +668,11 @@ async def framing_resync(dut):
                     # apply() returns on a clock edge: back off the edges.
                     await bench.off_edge()
                 adopt = bench.adopts[-1]
-                # rx_i reaches sync two edges later and the filter needs three ticks.
-                assert adopt >= rise_cycle + 2 + 2 * int(TICK_CYCLES), (
-                    f"apply in LINE_WAIT adopted in cycle {adopt}, rx_i rose in {rise_cycle}")
+                # adopted in the first cycle of pend_i, long before rx_i rose
+                applied_cycle = bench.model.pending[-1][0]
+                assert adopt == applied_cycle and adopt < rise_cycle, (
+                    f"apply in LINE_WAIT adopted in cycle {adopt}, pend_i from "
+                    f"{applied_cycle}, rx_i rose in {rise_cycle}")
                 deferred += 1
             good_edge = await drive_levels(bench, frame_levels(cfg, good), bit_ns)
             expected += [(bad, 0, 1, 0, bad_edge), (good, 0, 0, 0, good_edge)]
@@ -677,8 +692,9 @@ async def framing_resync(dut):
             f"{have}, sent {(data, par, framing, brk, want_ts)}")
     assert deferred == 3 * 4, f"{deferred} applies in LINE_WAIT checked"
     dut._log.info("framing resync %dx: %d bad frames, %d filtered pulses in LINE_WAIT, %d "
-                  "applies deferred", OS, len(expected) // 2, pulses_sent, deferred)
+                  "applies adopted in LINE_WAIT", OS, len(expected) // 2, pulses_sent, deferred)
     dut._log.info("cover: cp_rx_framing_resync")
+    dut._log.info("cover: cp_cfg_adopt_line_wait (channel)")
 
 
 @only("os16", timeout_time=150, timeout_unit="ms")
@@ -719,3 +735,153 @@ async def reset_in_operation_and_adoption(dut):
         await bench.release()
         await source.wait()
     dut._log.info("cover: cp_reset_in_operation")
+
+
+# ------------------------------------------------------------- 8x figures
+def t3_placements(count):
+    """(bit position, tick phase, fraction of a tick) for ``count`` frames:
+    every tick phase 0..OS-1 of every bit position of an 8N1 frame (start,
+    eight data bits, stop), in turn, each at a sub-tick fraction that steps
+    through the tick."""
+    out = []
+    for index in range(count):
+        position = index % 10
+        phase = (index // 10) % OS
+        fraction = ((index // (10 * OS)) * 0.37 + 0.05) % 1.0
+        out.append((position, phase, fraction))
+    return out
+
+
+@only("t3_os8", timeout_time=400, timeout_unit="ms")
+async def t3_every_tick_phase_os8(dut):
+    """T3 at OVERSAMPLE 8 (cp_rx_t3_os8): 1,040 8N1 frames at 115,200 baud,
+    each with one inverting pulse shorter than two ticks (1 clock up to
+    2 x 54 clocks, sampled at most twice by the filter) placed at tick phase
+    0..7 of one bit position (start, data bits, stop), every pair of
+    position and phase 13 times at sub-tick offsets spread over the tick;
+    then 200 such pulses on an idle line. Zero changed bits, zero false
+    frames, every frame and the line as the model gives them."""
+    rng = random.Random("channel-rx-t3-os8")
+    bench = ChannelBench(dut)
+    await bench.start()
+    cfg = cfg_for(data_bits=8, two_stop=0)
+    await bench.apply(cfg)
+    bit_ns = bit_ns_for(0)
+    bit_ps = bit_ns * 1000
+    tick_ps = bit_ps / OS
+    under_max = int(2 * TICK_CYCLES)          # cycles: at most two tick samples
+    placements = t3_placements(1040)
+    sent, pulses = [], []
+
+    def glitch(index, start_ps):
+        position, phase, fraction = placements[index]
+        width = rng.randint(1, under_max) * PERIOD_PS
+        into_bit = on_ns_grid((phase + fraction) * tick_ps)
+        # Keep the pulse inside the frame: the stop bit's pulse ends in it.
+        into_bit = min(into_bit, on_ns_grid(bit_ps - width - PERIOD_PS)) \
+            if position == 9 else into_bit
+        pulses.append((position, phase, width, into_bit))
+        return position * bit_ps + into_bit, width
+
+    sent = [rng.getrandbits(8) for _ in placements]
+    await send(bench, cfg, sent, bit_ns, gap_bits=1, glitch=glitch)
+    await Timer(bit_ps * 2, unit="ps")
+    bench.check("T3 8x pulses in frames")
+    changed = []
+    for index, ((_, frame), data) in enumerate(zip(bench.frames, sent)):
+        if frame.data != data or frame.parity_err or frame.framing_err or frame.brk:
+            position, phase, width, into_bit = pulses[index]
+            changed.append((index, position, phase, width // PERIOD_PS))
+    by_place = {}
+    for _, position, phase, _ in changed:
+        by_place.setdefault((position, phase), 0)
+        by_place[(position, phase)] += 1
+    dut._log.info("T3 8x: %d frames, each with a pulse under two ticks at every (bit, tick "
+                  "phase) 13 times: %d frames changed, %d frames received; changed by "
+                  "(bit position, tick phase): %s", len(sent), len(changed), len(bench.frames),
+                  dict(sorted(by_place.items())))
+    combos = {(p, ph) for p, ph, _, _ in pulses}
+    assert len(combos) == 10 * OS, f"{len(combos)} of {10 * OS} placements"
+    assert len(bench.frames) == len(sent), \
+        f"T3 8x: {len(bench.frames)} frames for {len(sent)} sent (a false or lost frame)"
+    assert not changed, (f"T3 8x: {len(changed)} of {len(sent)} frames changed by a pulse under "
+                         f"two ticks; first (frame, bit position, tick phase, clocks): "
+                         f"{changed[:6]}")
+    # Idle line: no pulse under two ticks starts a frame.
+    before = len(bench.frames)
+    await bench.off_edge()
+    for _ in range(200):
+        await bench.line.pulse(rng.randint(1, under_max) * PERIOD_PS)
+        await Timer(on_ns_grid(4 * tick_ps) + rng.randint(0, 60) * PERIOD_PS, unit="ps")
+    await Timer(on_ns_grid(4 * tick_ps), unit="ps")
+    bench.check("T3 8x idle pulses")
+    assert len(bench.frames) == before and not bench.model_false_starts, \
+        "T3 8x: a pulse under two ticks on an idle line started a frame"
+    dut._log.info("cover: cp_rx_t3_os8")
+
+
+async def t2_batch(bench, rng, offset, count):
+    """``count`` random 8N2 frames from a sender off by ``offset`` (groups of
+    back-to-back frames, random idle between them); returns (byte errors,
+    real offset). The receiver's frames are counted from the call on."""
+    bit_ns = bit_ns_for(offset)
+    real = NOMINAL_BIT_PS / 1000 / bit_ns - 1
+    source = bench.source(8, 2, bit_ns)
+    first = len(bench.frames)
+    sent = []
+    while len(sent) < count:
+        group = [rng.getrandbits(8) for _ in range(min(rng.randint(1, 40), count - len(sent)))]
+        sent += group
+        await bench.off_edge()
+        source.write_nowait(group)
+        await source.wait()
+        await bench.idle_ns(rng.choice([0, 0, 1, 100, 2000, 3 * bit_ns, 11 * bit_ns]))
+    await bench.idle_ns(3 * bit_ns)
+    return byte_errors(bench.frames[first:], sent), real
+
+
+async def t2_os8_sweep(dut, sign):
+    """The largest sender offset (steps of 0.25 %) with zero byte errors at
+    8x, 8N2, 115,200 baud: a search with 300 frames per step up to the first
+    step with errors, then 2,000 frames at the best step (stepping down
+    until they give zero). Every frame also against the model."""
+    rng = random.Random(f"channel-rx-t2-os8-{sign:+d}")
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.apply(cfg_for(data_bits=8, two_stop=1))
+    steps = [round(0.0025 * k, 4) for k in range(8, 25)]      # 2.0 % .. 6.0 %
+    best, first_bad = None, None
+    for step in steps:
+        errors, real = await t2_batch(bench, rng, sign * step, 300)
+        dut._log.info("T2 8x search %+.3f%%: %d byte errors in 300 frames", 100 * real, errors)
+        if errors:
+            first_bad = (real, errors)
+            break
+        best = step
+    assert best is not None, "T2 8x: errors already at 2 %"
+    while True:
+        errors, real = await t2_batch(bench, rng, sign * best, 2000)
+        dut._log.info("T2 8x confirm %+.3f%%: %d byte errors in 2000 frames", 100 * real,
+                      errors)
+        if errors == 0:
+            break
+        first_bad = (real, errors)
+        best = round(best - 0.0025, 4)
+        assert best >= 0.02, "T2 8x: no step from 2 % up with zero errors in 2000 frames"
+    bench.check(f"T2 8x {sign:+d}")
+    dut._log.info("T2 8x figure: sender %+.3f%%: 0 byte errors in 2000 frames; first step with "
+                  "errors: %s", 100 * real,
+                  f"{100 * first_bad[0]:+.3f}% ({first_bad[1]} errors)" if first_bad else "none")
+    dut._log.info("cover: cp_rx_rate_os8")
+
+
+@only("t2_os8_minus", timeout_time=1500, timeout_unit="ms")
+async def t2_os8_minus(dut):
+    """cp_rx_rate_os8: T2's figure at 8x, sender slow."""
+    await t2_os8_sweep(dut, -1)
+
+
+@only("t2_os8_plus", timeout_time=1500, timeout_unit="ms")
+async def t2_os8_plus(dut):
+    """cp_rx_rate_os8: T2's figure at 8x, sender fast."""
+    await t2_os8_sweep(dut, +1)

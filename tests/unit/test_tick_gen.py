@@ -1,15 +1,21 @@
 """Unit test of ot_tick_gen against the phase-accumulator model (spec 3): tick
 count over a million clocks, 27/28 spacing, phase continuity, top rate, zero
-increment, reset in operation. tick_o changes are recorded by value-change
-triggers, not per clock. Cover points: cp_tick_drift, cp_tick_consecutive.
+increment, reset in operation, at ACC_W 24 (default), 16 and 32 (the legal
+range's ends). tick_o changes are recorded by value-change triggers, not per
+clock. Cover points: cp_tick_drift, cp_tick_drift_acc_w, cp_tick_consecutive.
 """
 BUILD = {
     "toplevel": "ot_tick_gen",
     "sources": ["rtl/ot_pkg.sv", "rtl/ot_tick_gen.sv"],
     "parameters": {"ACC_W": 24},
+    "variants": [{"name": "default"},
+                 {"name": "acc_w16", "parameters": {"ACC_W": 16}},
+                 {"name": "acc_w32", "parameters": {"ACC_W": 32}}],
     "timeout_s": 240,
 }
 
+import ast
+import os
 import random
 
 import cocotb
@@ -17,11 +23,16 @@ from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from model.ot_types import baud_inc_for
 from model.rx_model import tick_cycles
 
-ACC_W = 24
+ACC_W = int(ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}")).get("ACC_W", 24))
 TOP_INC = (1 << ACC_W) - 1
-NOMINAL_INC = 618_475          # 115,200 baud x 16 from 50 MHz (spec 3)
+# 115,200 baud x 16 from 50 MHz (spec 3): 618,475 at ACC_W 24, 2,416 at 16,
+# 158,329,674 at 32.
+NOMINAL_INC = baud_inc_for(115_200, 16, acc_w=ACC_W)
+HALF_INC = 1 << (ACC_W - 1)     # from here ticks may come on consecutive cycles
+assert NOMINAL_INC == {16: 2_416, 24: 618_475, 32: 158_329_674}.get(ACC_W, NOMINAL_INC)
 PERIOD_PS = 20_000
 RESET_CYCLES = 4
 
@@ -121,8 +132,10 @@ def compare(dut, label, actual, expected):
 
 @cocotb.test(timeout_time=45, timeout_unit="ms")
 async def drift_over_a_million_clocks(dut):
-    """cp_tick_drift: over N >= 1,000,000 clocks at 618,475 the count is
-    floor(N x 618475 / 2^24) exactly and every spacing is 27 or 28 clocks."""
+    """cp_tick_drift (and cp_tick_drift_acc_w at ACC_W 16 and 32): over N >=
+    1,000,000 clocks at the 115,200 x 16 increment (618,475 at ACC_W 24) the
+    count is floor(N x inc / 2^ACC_W) exactly and every spacing is 27 or 28
+    clocks."""
     bench = TickBench(dut)
     await bench.start(NOMINAL_INC)
     total = 1_048_576 + 12_345
@@ -132,12 +145,16 @@ async def drift_over_a_million_clocks(dut):
         seen = sum(1 for cycle in ticks if cycle < window)
         expected = window * NOMINAL_INC >> ACC_W
         assert seen == expected, f"{window} clocks: {seen} ticks, expected {expected}"
-        dut._log.info("tick count over %d clocks: %d = floor(N*inc/2^24)", window, seen)
-    compare(dut, "every tick cycle", ticks, tick_cycles([(-1, NOMINAL_INC)], total))
+        dut._log.info("tick count over %d clocks at inc %d: %d = floor(N*inc/2^%d)", window,
+                      NOMINAL_INC, seen, ACC_W)
+    compare(dut, "every tick cycle", ticks,
+            tick_cycles([(-1, NOMINAL_INC)], total, acc_w=ACC_W))
     spacings = {later - earlier for earlier, later in zip(ticks, ticks[1:])}
     assert spacings <= {27, 28}, f"tick spacings {sorted(spacings)}"
     assert ticks[0] == (1 << ACC_W) // NOMINAL_INC, f"first tick in cycle {ticks[0]}"
     dut._log.info("cover: cp_tick_drift")
+    if ACC_W != 24:
+        dut._log.info("cover: cp_tick_drift_acc_w (ACC_W %d)", ACC_W)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -151,32 +168,36 @@ async def phase_continuity_across_changes(dut):
     cycle = 0
     for _ in range(40):
         cycle += rng.randint(1, 4000)
-        inc = rng.choice([NOMINAL_INC, NOMINAL_INC + 1, NOMINAL_INC * 2, 1, 2, 77_777,
-                          rng.randint(1, TOP_INC), 1 << 20, (1 << 23) - 1])
+        inc = rng.choice([NOMINAL_INC, NOMINAL_INC + 1, NOMINAL_INC * 2, 1, 2,
+                          77_777 >> max(0, 24 - ACC_W) << max(0, ACC_W - 24),
+                          rng.randint(1, TOP_INC), 1 << (ACC_W - 4), HALF_INC - 1])
         schedule.append((cycle, inc))
         await bench.set_inc_in_cycle(cycle, inc)
     end = cycle + 5000
     await bench.run_until(end)
-    compare(dut, "phase continuity", bench.ticks(end), tick_cycles(schedule, end))
+    compare(dut, "phase continuity", bench.ticks(end), tick_cycles(schedule, end, acc_w=ACC_W))
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def top_rate_and_consecutive_ticks(dut):
-    """cp_tick_consecutive: increments of 2^23 and above give ticks on
-    consecutive cycles; at the top rate one cycle in 2^24 has no tick (placed
-    after a short run at a small increment that leaves acc at 1,100)."""
+    """cp_tick_consecutive: increments of 2^(ACC_W-1) and above give ticks on
+    consecutive cycles; at the top rate one cycle in 2^ACC_W has no tick
+    (placed after a short run at a small increment that leaves acc at 1,100)."""
     bench = TickBench(dut)
     await bench.start(100)
-    schedule = [(-1, 100), (10, TOP_INC), (3000, 1 << 23), (3500, (1 << 23) + 1),
-                (6000, (3 << 22)), (7000, TOP_INC)]
+    schedule = [(-1, 100), (10, TOP_INC), (3000, HALF_INC), (3500, HALF_INC + 1),
+                (6000, 3 << (ACC_W - 2)), (7000, TOP_INC)]
     for cycle, inc in schedule[1:]:
         await bench.set_inc_in_cycle(cycle, inc)
     end = 9000
     await bench.run_until(end)
     ticks = bench.ticks(end)
-    compare(dut, "top rate", ticks, tick_cycles(schedule, end))
+    compare(dut, "top rate", ticks, tick_cycles(schedule, end, acc_w=ACC_W))
     tick_set = set(ticks)
     gaps = [cycle for cycle in range(12, 3000) if cycle not in tick_set]
+    # acc is 1,100 after cycle 10; at the top rate it steps down by one per
+    # cycle with a carry, so the one missing tick comes 1,100 cycles later
+    # at every ACC_W.
     assert len(gaps) == 1, f"top rate: cycles without a tick {gaps[:5]}"
     assert any(cycle + 1 in tick_set for cycle in ticks), "no consecutive ticks"
     dut._log.info("top rate: one missing tick in cycle %d", gaps[0])
@@ -195,7 +216,7 @@ async def zero_increment_and_reset(dut):
     assert bench.ticks(60_000) == [], "ticks with baud_inc 0 from reset"
     dut._log.info("baud_inc 0: no tick in 60,000 clocks")
     for round_index in range(3):
-        inc = rng.randint(1 << 18, TOP_INC)
+        inc = rng.randint(1 << (ACC_W - 6), TOP_INC)
         await bench.reset(inc)
         stop = rng.randint(500, 3000)
         await bench.set_inc_in_cycle(stop, 0)
@@ -203,10 +224,10 @@ async def zero_increment_and_reset(dut):
         await bench.run_until(end)
         ticks = bench.ticks(end)
         compare(dut, f"switch to 0 (round {round_index})", ticks,
-                tick_cycles([(-1, inc), (stop, 0)], end))
+                tick_cycles([(-1, inc), (stop, 0)], end, acc_w=ACC_W))
         assert not [c for c in ticks if c > stop + 1], "tick after baud_inc went to 0"
         # Reset in operation: generator running, asserted mid-period.
-        await bench.set_inc_in_cycle(end + 1, rng.randint(1 << 22, TOP_INC))
+        await bench.set_inc_in_cycle(end + 1, rng.randint(1 << (ACC_W - 2), TOP_INC))
         await Timer(rng.randint(500, 900) * 20 + rng.randint(1, 19), unit="ns")
         assert bench.ticks(bench.cycle_now()) != [], "generator did not restart"
     dut._log.info("cover: cp_reset_in_operation")

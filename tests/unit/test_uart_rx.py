@@ -1,7 +1,8 @@
 """Unit test of ot_uart_rx against the receiver model (spec 4.3 to 4.5): tick_i,
-line_i, sync_i, ts_i, ts_clear_i, cfg_i, hit_i and frame_ready_i driven per
-cycle, every output compared with the model in every cycle. Each test's
-docstring names its cover points.
+line_i, sync_i, ts_i, ts_clear_i, cfg_i, hit_i, capture_i, adopt_i and
+frame_ready_i driven per cycle, every output (idle_o and inflight_o
+included) compared with the model in every cycle. Each test's docstring
+names its cover points.
 """
 BUILD = {
     "toplevel": "ot_uart_rx",
@@ -22,8 +23,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
-from model.rx_model import (BREAK_WAIT, HUNT, LINE_WAIT, START, FrameRegister, Levels,
-                            UartRxModel, glitch_filter_run, ts_clear_window)
+from model.rx_model import (BREAK_WAIT, HUNT, IDLE_STATES, LINE_WAIT, START, FrameRegister,
+                            Levels, UartRxModel, glitch_filter_run, inflight_cycles,
+                            ts_clear_window)
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 OS = PARAMS.get("OVERSAMPLE", 16)
@@ -63,6 +65,8 @@ class Stimulus:
         self.cfg_schedule = [(-1, self.cfg)]
         self.intended = []          # (data, kind) per frame meant to be received
         self.start_edges = []       # per intended frame: cycle sync_i fell for its start
+        self.adopts = set()         # cycles with adopt_i high (a changing adoption)
+        self.capture = None         # capture_i per cycle (None: 0)
 
     def _tick(self, index):
         while len(self.ticks) <= index:
@@ -158,7 +162,8 @@ class Stimulus:
         for _ in range(20):
             model = UartRxModel(OS)
             frames = model.run(self.ticks, line, self.sync, self.cfg_schedule, end,
-                               ts_of=ts_of, hit_at=lambda c: hits[c], ts_clear_cycles=clears)
+                               ts_of=ts_of, hit_at=lambda c: hits[c], ts_clear_cycles=clears,
+                               adopt_cycles=self.adopts, capture_at=self.capture)
             if model.engine.state_at(end - 1) == HUNT:
                 break
             # A frame still in flight at the end (a misaligned start in the
@@ -191,8 +196,10 @@ class Expected:
         self.sync = [sync_levels.at(c) for c in range(end)]
         self.line = [line_levels.at(c) for c in range(end)]
         self.hit = hits[:end]
+        self.adopt = [int(c in stim.adopts) for c in range(end)]
+        self.capture = [int(bool(stim.capture(c))) if stim.capture else 0 for c in range(end)]
         self.cfg_at = {max(c, 0): cfg.pack() for c, cfg in stim.cfg_schedule}
-        self.idle = [int(model.engine.state_at(c) == HUNT and self.line[c]) for c in range(end)]
+        self.idle = [int(model.engine.state_at(c) in IDLE_STATES) for c in range(end)]
         self.line_wait_entries = [c for c, state in model.engine.state_changes if state == LINE_WAIT]
         self.state_at = model.engine.state_at
         # A frame dropped across an arm keeps the events raised before the clear.
@@ -223,12 +230,14 @@ class Expected:
             self.shown.append(shown)
         self.taken = [frame for _, frame in register.taken]
         self.discarded = [frame for _, frame in register.discarded]
+        inflight, _ = inflight_cycles(frames, register, model.dropped)
+        self.inflight = [int(c in inflight) for c in range(end)]
 
 
 def frame_of(frame):
     return Frame(ts=frame.ts, data=frame.data, parity_err=frame.parity_err,
                  framing_err=frame.framing_err, brk=frame.brk, trigger=frame.trigger,
-                 gap=frame.gap)
+                 gap=frame.gap, capt=frame.capt)
 
 
 async def start(dut):
@@ -248,6 +257,8 @@ def set_idle_inputs(dut):
     dut.ts_clear_i.value = 0
     dut.cfg_i.value = ChCfg(enable=1).pack()
     dut.hit_i.value = 0
+    dut.capture_i.value = 0
+    dut.adopt_i.value = 0
     dut.frame_ready_i.value = 0
 
 
@@ -287,6 +298,8 @@ async def drive(dut, exp, label, stop_at=None):
         put("line_i", exp.line[cycle])
         put("sync_i", exp.sync[cycle])
         put("hit_i", exp.hit[cycle])
+        put("adopt_i", exp.adopt[cycle])
+        put("capture_i", exp.capture[cycle])
         put("frame_ready_i", exp.ready[cycle])
         put("ts_clear_i", exp.clear[cycle])
         dut.ts_i.value = ts_of(cycle)
@@ -296,6 +309,9 @@ async def drive(dut, exp, label, stop_at=None):
         where = f"{label}: cycle {cycle}"
         idle = read_int(dut.idle_o)
         assert idle == exp.idle[cycle], f"{where}: idle_o {idle}, model {exp.idle[cycle]}"
+        inflight = read_int(dut.inflight_o)
+        assert inflight == exp.inflight[cycle], \
+            f"{where}: inflight_o {inflight}, model {exp.inflight[cycle]}"
         strobe = read_int(dut.strobe_o)
         frame = exp.strobe.get(cycle)
         assert strobe == int(frame is not None), f"{where}: strobe_o {strobe}, model {1 - strobe}"
@@ -998,3 +1014,47 @@ async def frame_register_discarded_in_window(dut):
         await release(dut)
     dut._log.info("cover: cp_arm_across_frame (receiver, a completed frame not yet taken is "
                   "discarded in the window)")
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def adopt_holds_start_and_capture(dut):
+    """adopt_i (a changing adoption, spec 2.3): in a cycle with adopt_i the
+    receiver does not leave HUNT, and a frame whose first low-line cycle in
+    HUNT meets adopt_i starts in the next cycle (same timestamp); adopt_i in
+    other states changes nothing. capture_i in random stretches: capt is
+    taken at the strobe and kept through a second stop bit, inflight_o from
+    the cycle after the strobe through the grant (spec 4.5). Random streams
+    against the model in every cycle. Cover: cp_cfg_adopt_start_cycle
+    (receiver), cp_rx_capt, cp_rx_inflight."""
+    rng = random.Random("uart-rx-adopt-capture")
+    await start(dut)
+    held = kept_capt = captured = 0
+    for segment in range(6):
+        stim = random_stimulus(rng, 40, rng.choice([1, 2, 4]))
+        plain = stim.build(random.Random(f"uart-rx-adopt-{segment}-plain"))
+        starts = [f.start_cycle for f in plain.frames + plain.dropped]
+        chosen = set(rng.sample(starts, min(len(starts), 12)))
+        chosen |= {rng.randrange(plain.end) for _ in range(40)}
+        stim.adopts = chosen
+        runs = bytearray()
+        level = 0
+        while len(runs) < plain.end * 2 + 1000:
+            runs += bytes([level]) * rng.choice([5, 40, 300, 2000])
+            level ^= 1
+        stim.capture = lambda c, runs=runs: runs[c] if c < len(runs) else 0
+        exp = stim.build(random.Random(f"uart-rx-adopt-{segment}-handshake"))
+        label = f"adopt and capture segment {segment}"
+        taken = await drive(dut, exp, label)
+        assert taken == len(exp.taken)
+        new_starts = {f.start_cycle for f in exp.frames + exp.dropped}
+        held += sum(1 for c in chosen if c in starts and c + 1 in new_starts)
+        captured += sum(f.capt for f in exp.frames)
+        kept_capt += sum(1 for f in exp.frames if f.capt and f.done_cycle != f.strobe_cycle
+                         and not exp.capture[f.done_cycle])
+        await release(dut)
+    dut._log.info("adopt_i held %d starts by one cycle; %d frames captured, %d two-stop frames "
+                  "kept capt after capture_i fell", held, captured, kept_capt)
+    assert held and captured and kept_capt, "adoption or capture cases not reached"
+    dut._log.info("cover: cp_cfg_adopt_start_cycle (receiver)")
+    dut._log.info("cover: cp_rx_capt")
+    dut._log.info("cover: cp_rx_inflight")
