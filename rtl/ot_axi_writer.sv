@@ -1,7 +1,7 @@
 // AXI4 burst writer: drains the capture buffer into the memory ring with INCR
 // bursts that cross neither a 4 KB boundary nor the ring end, keeps up to
 // MAX_OUTSTANDING bursts awaiting their response, and reports the write
-// pointer behind the last acknowledged burst.
+// pointer behind the last acknowledged burst and the trigger record's address.
 `include "ot_assert.svh"
 
 module ot_axi_writer
@@ -10,6 +10,9 @@ module ot_axi_writer
     parameter int unsigned BURST_LEN = BurstLenDefault,
     parameter int unsigned MAX_OUTSTANDING = MaxOutstandingDefault,
     parameter int unsigned PTR_W = 7,
+    parameter logic [AxiIdW-1:0] AW_ID = AwIdDefault,
+    parameter logic [3:0] AW_CACHE = AwCacheDefault,
+    parameter logic [2:0] AW_PROT = AwProtDefault,
     parameter type axi_req_t = ot_pkg::axi_req_t,
     parameter type axi_rsp_t = ot_pkg::axi_rsp_t
 ) (
@@ -24,6 +27,7 @@ module ot_axi_writer
     input  logic     [        PTR_W-1:0] avail_i,
     input  logic     [         RecW-1:0] rd_data_i,
     input  axi_rsp_t                     axi_rsp_i,
+    input  logic                         trig_lost_i,
     output logic                         rd_en_o,
     output logic                         commit_o,
     output logic     [        PTR_W-1:0] commit_len_o,
@@ -31,7 +35,9 @@ module ot_axi_writer
     output logic     [     AxiAddrW-1:0] wr_ptr_o,
     output logic                         bus_err_o,
     output logic                         wrap_o,
-    output logic                         idle_o
+    output logic                         idle_o,
+    output logic     [     AxiAddrW-1:0] trig_addr_o,
+    output logic                         trig_addr_valid_o
 );
 
   // ------------------------------------------------------------- constants
@@ -51,7 +57,7 @@ module ot_axi_writer
   localparam logic [FlushTimeoutW-1:0] WaitMax = '1;
   localparam logic [PageBeatsW-1:0] PageBeatsCount = PageBeatsW'(PageBeats);
   localparam logic [RecBytes-1:0] StrbAll = '1;
-  localparam logic [AxiIdW-1:0] AxiIdWriter = '0;
+  localparam logic [OutCntW:0] RespOne = (OutCntW + 1)'(1);
 
   // ------------------------------------------------------------- registers
   axi_req_t                           req_q;
@@ -123,6 +129,24 @@ module ot_axi_writer
   logic     [               RecW-1:0] skid_data_q;
   logic     [               RecW-1:0] skid_data_d;
 
+  // Trigger address: the address of the next W beat and the beats left to
+  // the ring end, the first trigger beat's address, and the responses still
+  // to come up to and including that beat's burst (0: none awaited).
+  logic     [           AxiAddrW-1:0] w_addr_q;
+  logic     [           AxiAddrW-1:0] w_addr_d;
+  logic     [         RingBeatsW-1:0] w_left_q;
+  logic     [         RingBeatsW-1:0] w_left_d;
+  logic     [            OutCntW-1:0] w_done_q;
+  logic     [            OutCntW-1:0] w_done_d;
+  logic                               trig_found_q;
+  logic                               trig_found_d;
+  logic     [           AxiAddrW-1:0] trig_addr_q;
+  logic     [           AxiAddrW-1:0] trig_addr_d;
+  logic     [              OutCntW:0] trig_wait_q;
+  logic     [              OutCntW:0] trig_wait_d;
+  logic                               trig_valid_q;
+  logic                               trig_valid_d;
+
   // ---------------------------------------------------------- combinational
   logic     [           AxiAddrW-1:0] base_aligned;
   logic     [         RingBeatsW-1:0] size_beats;
@@ -148,6 +172,8 @@ module ot_axi_writer
   logic                               rd_room;
   logic                               rd_more;
   logic                               rd_en;
+  logic                               w_trig_beat;
+  logic                               b_of_trig;
 
   // Bits 2:0 of the ring base and size are ignored (8-byte beats); the B
   // channel's ID is always the writer's single ID.
@@ -204,7 +230,9 @@ module ot_axi_writer
   assign b_err = b_fire && axi_rsp_i.b_resp[1];
   assign b_ok = b_fire && !axi_rsp_i.b_resp[1];
 
-  assign can_issue = drain_i && !start_i && !bus_err_q && !b_err && (out_cnt_q < OutstandingMax)
+  // An arm takes effect only while the controller is idle or halted, when
+  // drain_i is low, so start_i is not needed here: arm_i stays off this path.
+  assign can_issue = drain_i && !bus_err_q && !b_err && (out_cnt_q < OutstandingMax)
                      && !req_q.aw_valid && limit_valid_q && (limit_q != '0);
   assign issue = can_issue && (full_ok || short_ok);
   // A short burst only issues below the limit, so its length fits LenW.
@@ -272,12 +300,12 @@ module ot_axi_writer
       req_d.aw_valid = 1'b1;
       req_d.aw.addr  = next_addr_q;
       req_d.aw.len   = AxiLenW'(issue_len) - AxiLenW'(1);
-      req_d.aw.id    = AxiIdWriter;
+      req_d.aw.id    = AW_ID;
       req_d.aw.size  = AxiSize8Bytes;
       req_d.aw.burst = AxiBurstIncr;
       req_d.aw.lock  = 1'b0;
-      req_d.aw.cache = '0;
-      req_d.aw.prot  = '0;
+      req_d.aw.cache = AW_CACHE;
+      req_d.aw.prot  = AW_PROT;
     end
     // W channel: the payload changes only when the register is empty or its
     // beat is taken in this cycle, so it is stable while WVALID waits.
@@ -407,15 +435,99 @@ module ot_axi_writer
   assign commit_o     = b_ok && !bus_err_q && (b_cnt_q != '0);
   assign commit_len_o = PTR_W'(b_len_q[0]);
 
+  // ------------------------------------------------------- trigger address
+  // Bursts cover the ring in order from the base, so the W beats do too: a
+  // beat counter that wraps at the ring end names every beat's address. It
+  // is loaded with the first burst of a capture, before any beat can go.
+  assign w_trig_beat  = w_fire && req_q.w.data[RecTriggerBit] && !trig_found_q;
+  // Responses follow the last W beats in order; the trigger beat's burst is
+  // the one after those already complete on W and awaiting a response.
+  assign b_of_trig    = b_fire && (trig_wait_q == RespOne);
+
+  always_comb begin
+    w_addr_d     = w_addr_q;
+    w_left_d     = w_left_q;
+    w_done_d     = w_done_q;
+    trig_found_d = trig_found_q;
+    trig_addr_d  = trig_addr_q;
+    trig_wait_d  = trig_wait_q;
+    trig_valid_d = trig_valid_q;
+    if (fresh_q && issue) begin
+      w_addr_d = next_addr_q;
+      w_left_d = ring_left_q;
+    end else if (w_fire) begin
+      if (w_left_q == RingBeatsW'(1)) begin
+        w_addr_d = base_aligned;
+        w_left_d = size_beats;
+      end else begin
+        w_addr_d = w_addr_q + RecBytes;
+        w_left_d = w_left_q - 1'b1;
+      end
+    end
+    if (b_fire && (w_done_q != '0)) begin
+      w_done_d = w_done_d - 1'b1;
+    end
+    if (w_fire && req_q.w.last) begin
+      w_done_d = w_done_d + 1'b1;
+    end
+    if (b_fire && (trig_wait_q != '0)) begin
+      trig_wait_d = trig_wait_q - 1'b1;
+    end
+    if (w_trig_beat) begin
+      trig_found_d = 1'b1;
+      trig_addr_d = w_addr_q;
+      // This cycle's response belongs to an older burst.
+      trig_wait_d = (OutCntW + 1)'(w_done_q) - (OutCntW + 1)'(b_fire && (w_done_q != '0)) + RespOne;
+    end
+    // A trigger record dropped before memory leaves the address invalid for
+    // the whole capture: a later flagged record is not the trigger record.
+    if (trig_lost_i && !trig_found_q) begin
+      trig_found_d = 1'b1;
+    end
+    // Valid exactly when the response commits that burst, as wr_ptr_o does.
+    if (b_of_trig && commit_o) begin
+      trig_valid_d = 1'b1;
+    end
+    if (start_i) begin
+      w_done_d     = '0;
+      trig_found_d = 1'b0;
+      trig_addr_d  = '0;
+      trig_wait_d  = '0;
+      trig_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_addr_q     <= '0;
+      w_left_q     <= '0;
+      w_done_q     <= '0;
+      trig_found_q <= 1'b0;
+      trig_addr_q  <= '0;
+      trig_wait_q  <= '0;
+      trig_valid_q <= 1'b0;
+    end else begin
+      w_addr_q     <= w_addr_d;
+      w_left_q     <= w_left_d;
+      w_done_q     <= w_done_d;
+      trig_found_q <= trig_found_d;
+      trig_addr_q  <= trig_addr_d;
+      trig_wait_q  <= trig_wait_d;
+      trig_valid_q <= trig_valid_d;
+    end
+  end
+
   // -------------------------------------------------------------------- flops
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       // Out of reset AWVALID and WVALID are low, as the AXI4 reset rules
       // require; the fixed attributes hold their only legal values.
       req_q          <= '0;
-      req_q.aw.id    <= AxiIdWriter;
+      req_q.aw.id    <= AW_ID;
       req_q.aw.size  <= AxiSize8Bytes;
       req_q.aw.burst <= AxiBurstIncr;
+      req_q.aw.cache <= AW_CACHE;
+      req_q.aw.prot  <= AW_PROT;
       req_q.w.strb   <= StrbAll;
       req_q.b_ready  <= 1'b1;
     end else begin
@@ -496,6 +608,8 @@ module ot_axi_writer
   assign bus_err_o = bus_err_q;
   assign wrap_o    = wrap_q;
   assign idle_o    = out_cnt_q == '0;
+  assign trig_addr_o = trig_addr_q;
+  assign trig_addr_valid_o = trig_valid_q;
 
   // --------------------------------------------------- elaboration checks
   localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= AxiMaxBurstLen);
@@ -554,8 +668,8 @@ module ot_axi_writer
   assign sva_aw_stall = req_q.aw_valid && !axi_rsp_i.aw_ready;
   assign sva_w_stall = req_q.w_valid && !axi_rsp_i.w_ready;
   assign sva_aw_fixed_ok = (req_q.aw.size == AxiSize8Bytes) && (req_q.aw.burst == AxiBurstIncr)
-                           && (req_q.aw.id == AxiIdWriter) && !req_q.aw.lock
-                           && (req_q.aw.cache == '0) && (req_q.aw.prot == '0);
+                           && (req_q.aw.id == AW_ID) && !req_q.aw.lock
+                           && (req_q.aw.cache == AW_CACHE) && (req_q.aw.prot == AW_PROT);
   assign sva_aw_beats = (AxiLenW + 1)'(req_q.aw.len) + 1'b1;
   assign sva_w_last_due = (sva_cnt_q != '0) && ((sva_beat_q + 1'b1) == sva_len_q[0]);
   assign sva_page_end = 13'(req_q.aw.addr[PageOffMsb:0]) + (13'(sva_aw_beats) << BeatShift);
@@ -637,8 +751,34 @@ module ot_axi_writer
   `OT_ASSERT(a_wr_ptr_frozen, (bus_err_q && $past(bus_err_q)) |-> $stable(wr_ptr_q))
   `OT_ASSERT(a_wrap_sticky, ($past(wrap_q) && !$past(start_i)) |-> wrap_q)
   `OT_ASSERT(a_bus_err_sticky, ($past(bus_err_q) && !$past(start_i)) |-> bus_err_q)
-  // An arm only restarts an idle writer with an empty pipeline.
+  // An arm only restarts an idle writer with an empty pipeline, and never
+  // while draining, which is what keeps start_i out of the issue decision.
   `OT_ASSERT(a_start_idle, start_i |-> (idle_o && (unread_q == '0) && !req_q.w_valid))
+  `OT_ASSERT(a_start_not_drain, !start_i || !drain_i)
+
+  // Trigger address.
+  // The counter of W-complete bursts awaiting a response never exceeds the
+  // bursts outstanding, and every response finds one.
+  `OT_ASSERT(a_w_done_bound, w_done_q <= out_cnt_q)
+  `OT_ASSERT(a_b_after_w_last, b_fire |-> (w_done_q != '0))
+  // The trigger beat's burst is among those awaiting a response.
+  `OT_ASSERT(a_trig_wait_bound, trig_wait_q <= (OutCntW + 1)'(out_cnt_q))
+  `OT_ASSERT(a_trig_wait_found, (trig_wait_q == '0) || trig_found_q)
+  // Valid only after an OKAY that commits the trigger beat's burst.
+  `OT_ASSERT(a_trig_valid_found, !trig_valid_q || trig_found_q)
+  `OT_ASSERT(a_trig_valid_rise, !trig_valid_q && !start_i |=> !trig_valid_q || $past
+                                (b_of_trig && commit_o))
+  `OT_ASSERT(a_trig_valid_ok, b_of_trig && commit_o |-> b_ok)
+  `OT_ASSERT(a_trig_valid_sticky, trig_valid_q && !start_i |=> trig_valid_q)
+  `OT_ASSERT(a_trig_addr_held, trig_found_q && !start_i |=> $stable(trig_addr_q))
+  `OT_ASSERT(
+      a_trig_addr_in_ring,
+      trig_found_q && !start_i |-> (trig_addr_q - base_aligned) < ({size_beats, BeatShift'(0)}))
+  `OT_ASSERT(a_trig_addr_beat_aligned, trig_addr_q[BeatShift-1:0] == '0)
+  // The beat counter names the address of the burst being sent.
+  `OT_ASSERT(
+      a_w_addr_in_ring,
+      req_q.w_valid && !fresh_q && !start_i |-> (w_addr_q - base_aligned) < ({size_beats, BeatShift'(0)}))
 `endif
 
 endmodule

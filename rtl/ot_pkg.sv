@@ -165,6 +165,11 @@ package ot_pkg;
   localparam logic [1:0] AxiRespExokay = 2'b01;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
+  // Burst attributes: one ID; memory writes normal non-cacheable bufferable;
+  // unprivileged, secure, data access.
+  localparam logic [AxiIdW-1:0] AwIdDefault = '0;
+  localparam logic [3:0] AwCacheDefault = 4'b0011;
+  localparam logic [2:0] AwProtDefault = 3'b000;
 
   typedef struct packed {
     logic [AxiIdW-1:0]   id;

@@ -14,7 +14,8 @@ module ot_rec_pack
     input  frame_t [N_CH-1:0] frame_i,
     output logic   [N_CH-1:0] frame_ready_o,
     output logic              push_o,
-    output rec_t              push_rec_o
+    output rec_t              push_rec_o,
+    output logic              push_capt_o
 );
 
   // A one-channel build still needs a one-bit index.
@@ -35,6 +36,10 @@ module ot_rec_pack
 
   logic              push_q;
   rec_t              rec_q;
+  // The frame's capture bit travels beside the record, not in it: the buffer
+  // takes such a record in a flush after a disarm, and until it is pushed the
+  // controller must count it as in flight.
+  logic              capt_q;
 
   // ------------------------------------------------------------ arbiter
   // Scan from the priority channel upwards, wrapping once; the first
@@ -96,16 +101,19 @@ module ot_rec_pack
     if (!rst_ni) begin
       push_q <= 1'b0;
       rec_q  <= '0;
+      capt_q <= 1'b0;
     end else begin
       push_q <= grant_any;
+      capt_q <= grant_any && grant_frame.capt;
       if (grant_any) begin
         rec_q <= rec_d;
       end
     end
   end
 
-  assign push_o     = push_q;
-  assign push_rec_o = rec_q;
+  assign push_o      = push_q;
+  assign push_rec_o  = rec_q;
+  assign push_capt_o = capt_q;
 
 `ifndef SYNTHESIS
   // Cycles each channel's current request has waited without a grant.

@@ -20,11 +20,16 @@ module ot_rec_ring
     input  logic                 rd_en_i,
     input  logic                 commit_i,
     input  logic [    PTR_W-1:0] commit_len_i,
+    input  logic                 push_capt_i,
+    input  logic                 flush_capt_i,
     output logic [    PTR_W-1:0] avail_o,
     output logic [    PTR_W-1:0] held_o,
     output logic [     RecW-1:0] rd_data_o,
     output logic                 empty_o,
-    output logic                 ovf_o
+    output logic                 ovf_o,
+    output logic                 stored_o,
+    output logic                 stored_trig_o,
+    output logic                 dropped_trig_o
 );
 
   // Entries in the ring. A pointer counts modulo twice that, its top bit
@@ -50,6 +55,7 @@ module ot_rec_ring
   logic [     PTR_W-1:0] held;
   logic [     PTR_W-1:0] fifo_avail;
   logic [     PTR_W-1:0] pre_depth;
+  logic                  take;
   logic                  pre_keep;
   logic                  pre_full;
   logic                  ring_full;
@@ -69,9 +75,13 @@ module ot_rec_ring
   assign pre_depth  = (pre_depth_i > PreDepthW'(PRE_DEPTH)) ? PreDepthMax : PTR_W'(pre_depth_i);
 
   // ----------------------------------------------------------- push decision
+  // While capturing every push is taken; in a flush after a disarm only a
+  // frame captured before the disarm is, so the frame that fired the trigger
+  // reaches memory however late it completes.
   // Before the trigger a push is kept only with a non-zero pre_depth, and at
   // pre_depth records the oldest is discarded to make room (not a loss).
   // After it a push is written while there is a free entry, else dropped.
+  assign take       = push_i && (store_i || (flush_capt_i && push_capt_i));
   assign pre_keep   = pre_depth != '0;
   assign pre_full   = held >= pre_depth;
   assign ring_full  = held == RingDepthCount;
@@ -80,7 +90,7 @@ module ot_rec_ring
     wr_en          = 1'b0;
     drop           = 1'b0;
     discard_oldest = 1'b0;
-    if (push_i && store_i) begin
+    if (take) begin
       if (pretrig_i) begin
         wr_en          = pre_keep;
         discard_oldest = pre_keep && pre_full;
@@ -166,9 +176,15 @@ module ot_rec_ring
   // ----------------------------------------------------------------- status
   // Before the trigger nothing goes to memory, so the writer sees none.
   assign avail_o = pretrig_i ? '0 : fifo_avail;
-  assign held_o  = held;
+  assign held_o = held;
   assign empty_o = held == '0;
-  assign ovf_o   = ovf_q;
+  assign ovf_o = ovf_q;
+  // The controller counts the records written after the trigger record.
+  assign stored_o = wr_en;
+  assign stored_trig_o = wr_en && push_rec_i.trigger;
+  // A flagged record dropped for a full buffer still marks the trigger
+  // record: the count starts after it and no later record takes its place.
+  assign dropped_trig_o = drop && push_rec_i.trigger;
 
 `ifndef SYNTHESIS
   logic [PTR_W-1:0] read_unacked;
@@ -188,6 +204,8 @@ module ot_rec_ring
   `OT_ASSERT(a_lost_with_count, wr_rec.lost == (wr_rec.lost_count != '0))
   // Before the trigger the ring never holds more than the retention depth.
   `OT_ASSERT(a_pretrig_retention, (pretrig_i && store_i) |-> (held <= pre_depth))
+  // The flush after a disarm and the capture states never overlap.
+  `OT_ASSERT(a_flush_capt_not_store, !(flush_capt_i && (store_i || pretrig_i)))
 `endif
 
 endmodule

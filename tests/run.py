@@ -16,7 +16,7 @@ import xml.etree.ElementTree as ET
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-TEST_DIRS = [ROOT / "tests" / "unit", ROOT / "tests" / "top"]
+TEST_DIRS = [ROOT / "tests" / "unit", ROOT / "tests" / "top", ROOT / "tests" / "spi"]
 KNOWN = ROOT / "tests" / "known_failures.txt"
 # OT_BUILD_DIR moves the builds, so that several checkouts or runs can share a machine.
 BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "test"

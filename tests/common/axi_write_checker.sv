@@ -6,12 +6,16 @@
 `define AXI_WRITE_CHECKER_SV
 
 module axi_write_checker #(
-    parameter int unsigned BURST_LEN       = 16,
-    parameter int unsigned MAX_OUTSTANDING = 2,
+    parameter int unsigned       BURST_LEN       = 16,
+    parameter int unsigned       MAX_OUTSTANDING = 2,
+    // the fixed AW attributes the master must present (its parameter defaults)
+    parameter logic        [3:0] AW_ID           = 4'd0,
+    parameter logic        [3:0] AW_CACHE        = 4'b0011,
+    parameter logic        [2:0] AW_PROT         = 3'b000,
     // A two-state simulator's start-up evaluation at time 0 can show a clock
     // edge while every flop and port still holds its random start value; a
     // four-state one starts from X and reset, so it checks from time 0 on.
-    parameter bit          SKIP_TIME_ZERO  = 1'b1
+    parameter bit                SKIP_TIME_ZERO  = 1'b1
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -101,8 +105,8 @@ module axi_write_checker #(
           beat_count + 1 >= aw_lens[0])
         violation("WLAST missing");
       if (m_axi_awvalid) begin
-        if (m_axi_awsize != 3'd3 || m_axi_awburst != 2'b01 || m_axi_awid != '0 ||
-            m_axi_awlock || m_axi_awcache != '0 || m_axi_awprot != '0)
+        if (m_axi_awsize != 3'd3 || m_axi_awburst != 2'b01 || m_axi_awid != AW_ID ||
+            m_axi_awlock || m_axi_awcache != AW_CACHE || m_axi_awprot != AW_PROT)
           violation("AW fixed field");
         if (32'(m_axi_awaddr[11:0]) + (32'(m_axi_awlen) + 1) * 8 > 4096)
           violation("burst crosses 4 KB");

@@ -1,6 +1,6 @@
 """Cycle-based reference models of the capture path: record packer, capture
-buffer and capture controller, written from the specification (sections 4.4,
-5.2, 5.3, 6, 7 and 8), not from the RTL.
+buffer, capture controller and the writer's trigger-address tracking, written
+from the specification (sections 4.4, 5.2, 5.3, 6, 7 and 8), not from the RTL.
 
 Timing convention. Cycle 0 is the clock period in which ``rst_ni`` rises, so
 every flop still holds its reset value; cycle k (k >= 1) begins with the k-th
@@ -15,8 +15,8 @@ Predicting pre-trigger retention at the top level. ``RingModel`` can also be
 driven alongside a full-chip test: every cycle, pass ``store``/``pretrig``
 (from ``CtrlModel`` or the design's controller state), ``pre_depth`` (the
 latched global configuration), ``push``/``push_rec`` (the packer's push, from
-``PackModel`` or observed) and ``clear`` (``arm_start``); keep ``rd_en`` and
-``commit`` at 0 while in PRETRIG. ``store`` is low during ``ts_clear`` (the arm
+``PackModel`` or observed) and ``clear`` (``arm_start``), and ``push_capt``/``flush_capt`` for the FLUSH
+rule; keep ``rd_en`` and ``commit`` at 0 while in PRETRIG. ``store`` is low during ``ts_clear`` (the arm
 cycle and the two after it, spec 4.4), so a push in PRETRIG can be discarded
 then. In the cycle the controller enters TRIGGERED,
 ``RingModel.contents()`` lists, oldest first, exactly the pre-trigger records
@@ -26,8 +26,8 @@ gives the same answer without cycle timing.
 """
 from dataclasses import replace
 
-from model.ot_types import (CAP_FLUSH, CAP_HALTED, CAP_IDLE, CAP_PRETRIG,
-                            CAP_TRIGGERED, TRIG_PULSE, TS_SYNC_LATENCY, TS_W,
+from model.ot_types import (AXI_EXOKAY, AXI_OKAY, CAP_FLUSH, CAP_HALTED, CAP_IDLE,
+                            CAP_PRETRIG, CAP_TRIGGERED, TRIG_PULSE, TS_SYNC_LATENCY, TS_W,
                             Frame, GlbCfg, Record)
 
 TS_MASK = (1 << TS_W) - 1
@@ -59,7 +59,8 @@ class PackModel:
 
     Inputs: ``frame_valid`` (bit mask), ``frame`` (list of N_CH Frame or packed
     ints). Outputs: ``frame_ready`` (bit mask, combinational grant), ``push``,
-    ``push_rec`` (packed int; meaningful only with ``push``).
+    ``push_rec`` (packed int; meaningful only with ``push``), ``push_capt``
+    (the pushed frame's ``capt`` bit, only with ``push``, spec 6.2).
     """
 
     def __init__(self, n_ch=4):
@@ -71,6 +72,7 @@ class PackModel:
         self.next_ch = 0
         self.push = 0
         self.push_rec = 0
+        self.push_capt = 0
 
     def grant(self, frame_valid):
         for offset in range(self.n_ch):
@@ -84,12 +86,15 @@ class PackModel:
         frames = [Frame.unpack(f) if isinstance(f, int) else f for f in inputs["frame"]]
         granted = self.grant(frame_valid)
         out = {"frame_ready": 0 if granted is None else 1 << granted,
-               "push": self.push, "push_rec": self.push_rec, "granted": granted}
+               "push": self.push, "push_rec": self.push_rec,
+               "push_capt": self.push_capt & self.push, "granted": granted}
         if granted is None:
             self.push = 0
+            self.push_capt = 0
         else:
             self.push = 1
             self.push_rec = record_from_frame(frames[granted], granted).pack()
+            self.push_capt = int(frames[granted].capt)
             self.next_ch = (granted + 1) % self.n_ch
         return out
 
@@ -98,10 +103,16 @@ class RingModel:
     """ot_rec_ring: 2 x PRE_DEPTH entries, pointers wp/rp/cp with a wrap bit.
 
     Inputs: ``clear``, ``store``, ``pretrig``, ``pre_depth`` (raw 6 bits),
-    ``push``, ``push_rec`` (packed int), ``rd_en``, ``commit``, ``commit_len``.
-    Outputs: ``avail``, ``held``, ``empty``, ``ovf``, ``rd_data`` (packed int,
-    None when never read) and ``rd_fresh`` (1 in the cycle after ``rd_en``,
-    the only cycle the port list defines ``rd_data_o``).
+    ``push``, ``push_rec`` (packed int), ``push_capt``, ``flush_capt``,
+    ``rd_en``, ``commit``, ``commit_len``. Outputs: ``avail``, ``held``,
+    ``empty``, ``ovf``, ``stored`` and ``stored_trig`` (combinational, spec
+    7.1), ``rd_data`` (packed int, None when never read) and ``rd_fresh`` (1
+    in the cycle after ``rd_en``, the only cycle the port list defines
+    ``rd_data_o``).
+
+    A push is taken when ``push & (store | (flush_capt & push_capt))``;
+    ``pretrig`` selects the PRETRIG rule, otherwise a taken push follows the
+    TRIGGERED rule (written, or dropped when the buffer is full).
 
     Stimulus rules the model asserts (the controller and writer keep them):
     ``rd_en`` only while ``avail > 0``; ``commit_len`` at most the entries read
@@ -143,11 +154,26 @@ class RingModel:
     def clamp(self, pre_depth):
         return min(pre_depth, self.pre_depth_param)
 
+    def taken(self, inputs):
+        """Whether this cycle's push is taken (spec 7.1)."""
+        return bool(inputs.get("push", 0)) and (
+            bool(inputs.get("store", 0))
+            or (bool(inputs.get("flush_capt", 0)) and bool(inputs.get("push_capt", 0))))
+
     def step(self, inputs):
         held = self.held()
         avail = 0 if inputs.get("pretrig", 0) else self.avail_raw()
+        taken = self.taken(inputs) and not inputs.get("clear", 0)
+        stored = 0
+        if taken:
+            if inputs.get("pretrig", 0):
+                stored = int(self.clamp(inputs["pre_depth"]) != 0)
+            else:
+                stored = int(held < self.depth)
+        stored_trig = stored & ((inputs.get("push_rec", 0) >> 55) & 1)
         out = {"avail": avail, "held": held, "empty": int(held == 0),
-               "ovf": self.ovf, "rd_data": self.rd_data, "rd_fresh": self.rd_fresh}
+               "ovf": self.ovf, "rd_data": self.rd_data, "rd_fresh": self.rd_fresh,
+               "stored": stored, "stored_trig": stored_trig, "taken": int(taken)}
         self.rd_fresh = 0
         if inputs.get("clear", 0):
             self.wp = self.rp = self.cp = 0
@@ -165,7 +191,7 @@ class RingModel:
             assert inputs["commit_len"] <= (self.rp - self.cp) % self.ptr_mod, \
                 "stimulus: commit beyond the entries read"
             next_cp += inputs["commit_len"]
-        if inputs.get("push", 0) and inputs.get("store", 0):
+        if taken:
             record = inputs["push_rec"]
             if inputs.get("pretrig", 0):
                 keep = self.clamp(inputs["pre_depth"])
@@ -193,28 +219,33 @@ class RingModel:
 
 
 class CtrlModel:
-    """ot_capture_ctrl: arm request, capture states, time base, trig_o.
+    """ot_capture_ctrl: arm request, capture states, time base, n-th event,
+    trig_o, post-trigger count and the end of a capture.
 
     Inputs: ``arm``, ``hit`` (bit mask), ``glb_cfg`` (GlbCfg or packed int),
-    ``wr_idle``, ``ring_empty``, ``bus_err``. Outputs: ``ts``, ``trig``,
-    ``state``, ``arm_start`` (combinational), ``ts_clear`` (the arm_start
-    cycle and the TsSyncLatency = 2 cycles after it, spec 4.4 and 12),
-    ``glb_cfg`` (packed int; the latched copy, or ``glb_cfg_i`` itself in the
-    arm cycle), ``store`` (PRETRIG or TRIGGERED, and not during ``ts_clear``),
-    ``pretrig``, ``drain``, ``flush``, ``busy`` (combinational in
-    ``wr_idle``), plus ``event`` (the trigger event of spec 5.3, no port).
+    ``wr_idle``, ``ring_empty``, ``bus_err``, ``inflight`` (bit mask),
+    ``push_capt``, ``stored``, ``stored_trig`` (the last four default to 0).
+    Outputs: ``ts``, ``trig``, ``state``, ``arm_start`` (combinational),
+    ``ts_clear`` (the arm_start cycle and the TsSyncLatency = 2 cycles after
+    it, spec 4.4 and 12), ``glb_cfg`` (packed int; the latched copy, in the
+    arm cycle still the old one), ``ring_base`` (the latched ring_base, in the
+    arm cycle ``glb_cfg_i.ring_base``), ``store`` (PRETRIG or TRIGGERED, and
+    not during ``ts_clear``), ``pretrig``, ``drain``, ``flush``, ``busy``
+    (combinational in ``wr_idle``), ``capture``, ``fire`` (the fire flop
+    gated by capture), ``flush_capt`` (FLUSH and not stopped), ``done``, plus
+    ``event``, ``firing``, ``count_complete`` and ``stop`` (no ports).
 
     Spec 7.2: a bus error halts from TRIGGERED or FLUSH only (no burst is
     issued before the trigger, so ``bus_err`` high in PRETRIG is illegal
     stimulus, which the model asserts against); an arm request still pending
     in the cycle the controller halts is dropped, so only a rising edge of
-    ``arm`` after the halt re-arms. FLUSH ends once the writer is idle and
-    either the buffer is empty or the latched ``ring_size`` is below 8 (no
-    burst can ever drain it).
+    ``arm`` after the halt re-arms. Spec 7.3: FLUSH ends once the writer is
+    idle and either the latched ``ring_size`` is below 8 (no burst can ever
+    drain it) or the buffer is empty and (``stop`` is set or no captured
+    frame is in flight).
 
-    A bus error is taken before a disarm or the end of a flush in the same
-    cycle; the tests avoid those coincidences because the specification does
-    not order them.
+    A bus error is taken before a disarm, the count or the end of a flush in
+    the same cycle (the transition lists of spec 7.3 put it first).
     """
 
     def __init__(self, n_ch=4):
@@ -228,8 +259,22 @@ class CtrlModel:
         self.arm_q = 0
         self.arm_pend = 0
         self.glb = GlbCfg()
+        self.glb_packed = None
         # Cycles since the last arm took effect, for ts_clear (None: none yet).
         self.since_arm = None
+        self.evt_left = 0
+        self.fire = 0
+        self.trig_seen = 0
+        self.post_left = 0
+        self.stop = 0
+        self.done = 0
+
+    def signature(self):
+        """Every flop but the time base: equal before and after a cycle with
+        quiet inputs means the next such cycle changes nothing but ts."""
+        return (self.state, self.trig, self.arm_q, self.arm_pend, self.since_arm,
+                self.evt_left, self.fire, self.trig_seen, self.post_left, self.stop,
+                self.done, id(self.glb))
 
     def has_ring(self):
         """Whether any burst can be issued: latched ring_size (bits 2:0 ignored) >= 8."""
@@ -239,38 +284,65 @@ class CtrlModel:
         """An arm request: a rising edge of arm_i, remembered while it stays high."""
         return bool(arm) and (not self.arm_q or bool(self.arm_pend))
 
+    def comb(self, arm, wr_idle):
+        """The outputs that depend only on the flops, ``arm_i`` and
+        ``wr_idle_i``: state, arm_start, ts_clear, capture, fire, store,
+        pretrig, flush_capt (what the channels, packer and buffer see before
+        this cycle's hits and pushes are known)."""
+        state = self.state
+        arm_start = self.pending(arm) and state in (CAP_IDLE, CAP_HALTED) and bool(wr_idle)
+        capturing = state in (CAP_PRETRIG, CAP_TRIGGERED)
+        capture = capturing and bool(arm)
+        ts_clear = arm_start or (self.since_arm is not None
+                                 and self.since_arm < TS_SYNC_LATENCY)
+        return {"state": state, "arm_start": int(arm_start), "ts_clear": int(ts_clear),
+                "capture": int(capture), "fire": int(bool(self.fire) and capture),
+                "store": int(capturing and not ts_clear),
+                "pretrig": int(state == CAP_PRETRIG),
+                "flush_capt": int(state == CAP_FLUSH and not self.stop)}
+
     def step(self, inputs):
         arm = inputs["arm"]
         wr_idle = inputs["wr_idle"]
         state = self.state
         pending = self.pending(arm)
-        arm_start = pending and state in (CAP_IDLE, CAP_HALTED) and bool(wr_idle)
-        event = bool(inputs["hit"]) and bool(arm) and state in (CAP_PRETRIG, CAP_TRIGGERED)
-        # ts_clear: the arm cycle and the TsSyncLatency cycles after it.
-        ts_clear = arm_start or (self.since_arm is not None
-                                 and self.since_arm < TS_SYNC_LATENCY)
+        # A caller that already asked comb() for this cycle may pass it in.
+        comb = inputs.get("comb") or self.comb(arm, wr_idle)
+        arm_start = bool(comb["arm_start"])
         capturing = state in (CAP_PRETRIG, CAP_TRIGGERED)
+        capture = bool(comb["capture"])
+        event = bool(inputs["hit"]) and capture
+        firing = event and bool(self.fire)
+        stored = bool(inputs.get("stored", 0))
+        counting = state in (CAP_TRIGGERED, CAP_FLUSH)
+        count_complete = counting and stored and bool(self.trig_seen) and self.post_left == 1
         glb_in = inputs["glb_cfg"]
-        glb_in = GlbCfg.unpack(glb_in) if isinstance(glb_in, int) else replace(glb_in)
-        # In the arm cycle itself glb_cfg_o already shows glb_cfg_i, so that the
-        # writer restarts at the new ring_base on the same edge (spec 12).
-        out = {"ts": self.ts, "trig": self.trig, "state": state,
-               "arm_start": int(arm_start),
-               "ts_clear": int(ts_clear),
-               "glb_cfg": glb_in.pack() if arm_start else self.glb.pack(),
-               "store": int(capturing and not ts_clear),
-               "pretrig": int(state == CAP_PRETRIG),
-               "drain": int(state in (CAP_TRIGGERED, CAP_FLUSH)),
-               "flush": int(state == CAP_FLUSH),
-               "busy": int(state in (CAP_PRETRIG, CAP_TRIGGERED, CAP_FLUSH) or not wr_idle),
-               "event": int(event)}
+        if isinstance(glb_in, int):
+            glb_in = GlbCfg.unpack(glb_in)
+        elif arm_start:
+            glb_in = replace(glb_in)
+        if self.glb_packed is None:
+            self.glb_packed = self.glb.pack()
+        # Only ring_base passes through in the arm cycle, so that the writer
+        # restarts at the new base on the same edge (spec 8, 12).
+        out = dict(comb)
+        out.update({"ts": self.ts, "trig": self.trig,
+                    "glb_cfg": self.glb_packed,
+                    "ring_base": glb_in.ring_base if arm_start else self.glb.ring_base,
+                    "drain": int(state in (CAP_TRIGGERED, CAP_FLUSH)),
+                    "flush": int(state == CAP_FLUSH),
+                    "busy": int(state in (CAP_PRETRIG, CAP_TRIGGERED, CAP_FLUSH) or not wr_idle),
+                    "done": self.done,
+                    "event": int(event), "firing": int(firing),
+                    "count_complete": int(count_complete), "stop": self.stop})
         if self.glb.trig_mode == TRIG_PULSE:
-            self.trig = int(event)
+            self.trig = int(firing)
         else:
-            self.trig = int(event or (self.trig and arm))
+            self.trig = int(firing or (self.trig and arm))
         # No burst is issued before the trigger, so no error can come in PRETRIG.
         assert not (state == CAP_PRETRIG and inputs["bus_err"]), "stimulus: bus_err in PRETRIG"
         halt = state in (CAP_TRIGGERED, CAP_FLUSH) and bool(inputs["bus_err"])
+        in_flight = bool(inputs.get("inflight", 0)) or bool(inputs.get("push_capt", 0))
         self.arm_q = int(bool(arm))
         # A request still pending when the controller halts is dropped (spec 7.2).
         self.arm_pend = int(pending and not arm_start and not halt)
@@ -279,20 +351,110 @@ class CtrlModel:
             self.since_arm = 0
         elif self.since_arm is not None:
             self.since_arm = min(self.since_arm + 1, TS_SYNC_LATENCY)
+        # n-th event (spec 5.3).
+        if arm_start:
+            n = glb_in.trig_count
+            self.evt_left = max(n, 1) - 1
+            self.fire = int(n <= 1)
+        elif event and not self.fire:
+            self.fire = int(self.evt_left == 1)
+            self.evt_left = (self.evt_left - 1) & 0xFFFF
+        # Post-trigger count (spec 7.3).
+        stop_was = self.stop
+        if arm_start:
+            self.trig_seen = 0
+            self.post_left = glb_in.post_count
+            self.stop = 0
+            self.done = 0
+        else:
+            if stored and self.trig_seen and self.post_left != 0:
+                self.post_left -= 1
+            if counting and stored and inputs.get("stored_trig", 0):
+                self.trig_seen = 1
+            if count_complete:
+                self.stop = 1
         if arm_start:
             self.glb = glb_in
+            self.glb_packed = None
             self.state = CAP_PRETRIG
         elif halt:
             self.state = CAP_HALTED
         elif state == CAP_PRETRIG:
             if not arm:
                 self.state = CAP_IDLE
-            elif event:
+            elif firing:
                 self.state = CAP_TRIGGERED
         elif state == CAP_TRIGGERED:
-            if not arm:
+            if count_complete or not arm:
                 self.state = CAP_FLUSH
         elif state == CAP_FLUSH:
-            if (inputs["ring_empty"] or not self.has_ring()) and wr_idle:
+            if wr_idle and (not self.has_ring()
+                            or (inputs["ring_empty"] and (stop_was or not in_flight))):
                 self.state = CAP_IDLE
+                if stop_was:
+                    self.done = 1
+        return out
+
+
+class TrigAddrModel:
+    """The writer's trigger-address tracking (spec 8), from the W and B
+    handshakes it makes.
+
+    Inputs per cycle: ``start`` (start_i), ``ring_base`` (ring_base_i, taken
+    with ``start``), ``ring_size`` (the value latched at start, taken from the
+    cycle after it), ``w_hs`` (WVALID & WREADY), ``w_data``, ``w_last``,
+    ``b_hs`` (BVALID & BREADY), ``b_resp``. Outputs (flops, before this
+    cycle's update): ``trig_addr``, ``trig_addr_valid``, ``trig_found``.
+    """
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.trig_addr = 0
+        self.valid = 0
+        self.found = 0
+        self.base = 0
+        self.next_addr = 0
+        self.size = 0
+        self.err = 0
+        self.open_has_trig = False
+        # Bursts whose last beat went out and whose response has not come:
+        # True for the one holding the trigger beat.
+        self.waiting = []
+        self.trig_beat_addr = None
+
+    def step(self, inputs):
+        out = {"trig_addr": self.trig_addr, "trig_addr_valid": self.valid,
+               "trig_found": self.found}
+        if inputs.get("start", 0):
+            self.base = inputs["ring_base"] & ~7 & 0xFFFFFFFF
+            self.next_addr = self.base
+            self.trig_addr = 0
+            self.valid = 0
+            self.found = 0
+            self.err = 0
+            self.open_has_trig = False
+            self.waiting = []
+            return out
+        size = inputs.get("ring_size", self.size) & ~7 & 0xFFFFFFFF
+        self.size = size
+        if inputs.get("b_hs", 0):
+            assert self.waiting, "stimulus: B response with no burst completed"
+            has_trig = self.waiting.pop(0)
+            okay = inputs["b_resp"] in (AXI_OKAY, AXI_EXOKAY)
+            if not okay:
+                self.err = 1
+            elif has_trig and not self.err:
+                self.valid = 1
+        if inputs.get("w_hs", 0):
+            addr = self.next_addr
+            if (inputs["w_data"] >> 55) & 1 and not self.found:
+                self.found = 1
+                self.trig_addr = addr
+                self.open_has_trig = True
+            self.next_addr = self.base if addr == self.base + size - 8 else (addr + 8) & 0xFFFFFFFF
+            if inputs.get("w_last", 0):
+                self.waiting.append(self.open_has_trig)
+                self.open_has_trig = False
         return out

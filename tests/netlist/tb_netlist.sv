@@ -14,7 +14,7 @@ module tb_netlist (
     input  logic         glitch2_i,
     input  logic         glitch3_i,
     output logic [  3:0] rx_o,
-    input  logic [558:0] cfg_i,
+    input  logic [638:0] cfg_i,
     input  logic         cfg_apply_i,
     input  logic         arm_i,
     output logic         trig_o,
@@ -23,6 +23,9 @@ module tb_netlist (
     output logic         bus_err_o,
     output logic         busy_o,
     output logic         wrap_o,
+    output logic         done_o,
+    output logic [ 31:0] trig_addr_o,
+    output logic         trig_addr_valid_o,
     output logic [ 15:0] axi_violations_o,
     output logic [ 15:0] aw_count_o,
     output logic [ 15:0] b_count_o,
@@ -67,20 +70,23 @@ module tb_netlist (
   assign axi_rsp = {m_axi_awready, m_axi_wready, m_axi_bid, m_axi_bresp, m_axi_bvalid};
 
   odeon_trig u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rx_i       (rx_q),
-      .cfg_i      (cfg_i),
-      .cfg_apply_i(cfg_apply_i),
-      .arm_i      (arm_i),
-      .trig_o     (trig_o),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .wr_ptr_o   (wr_ptr_o),
-      .ovf_o      (ovf_o),
-      .bus_err_o  (bus_err_o),
-      .busy_o     (busy_o),
-      .wrap_o     (wrap_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rx_i             (rx_q),
+      .cfg_i            (cfg_i),
+      .cfg_apply_i      (cfg_apply_i),
+      .arm_i            (arm_i),
+      .trig_o           (trig_o),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .wr_ptr_o         (wr_ptr_o),
+      .ovf_o            (ovf_o),
+      .bus_err_o        (bus_err_o),
+      .busy_o           (busy_o),
+      .wrap_o           (wrap_o),
+      .done_o           (done_o),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o)
   );
 
   // Icarus starts from X and reset: checked from time 0 on.

@@ -9,9 +9,10 @@ module tb_netlist_x;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
-  wire trig, ovf, bus_err, busy, wrap;
+  wire trig, ovf, bus_err, busy, wrap, done, trig_addr_valid;
   wire [132:0] axi_req;
   wire [31:0] wr_ptr;
+  wire [31:0] trig_addr;
   integer bad = 0;
   integer checks = 0;
 
@@ -22,7 +23,7 @@ module tb_netlist_x;
       .clk_i(clk),
       .rst_ni(rst_n),
       .rx_i(4'hf),
-      .cfg_i(559'd0),
+      .cfg_i(639'd0),
       .cfg_apply_i(1'b0),
       .arm_i(1'b0),
       .trig_o(trig),
@@ -32,7 +33,10 @@ module tb_netlist_x;
       .ovf_o(ovf),
       .bus_err_o(bus_err),
       .busy_o(busy),
-      .wrap_o(wrap)
+      .wrap_o(wrap),
+      .done_o(done),
+      .trig_addr_o(trig_addr),
+      .trig_addr_valid_o(trig_addr_valid)
   );
 
   // Bit positions of ot_pkg::axi_req_t: {aw, aw_valid, w, w_valid, b_ready}.
@@ -57,6 +61,9 @@ module tb_netlist_x;
       check("busy_o", {132'd0, busy});
       check("wrap_o", {132'd0, wrap});
       check("wr_ptr_o", {101'd0, wr_ptr});
+      check("done_o", {132'd0, done});
+      check("trig_addr_o", {101'd0, trig_addr});
+      check("trig_addr_valid_o", {132'd0, trig_addr_valid});
       check("AWID", {129'd0, axi_req[132:129]});
       check("AWADDR", {101'd0, axi_req[128:97]});
       check("AWLEN", {125'd0, axi_req[96:89]});
@@ -88,10 +95,10 @@ module tb_netlist_x;
       @(negedge clk);
       check_all("after release");
     end
-    $display("netlist X check: 20 output fields (trig_o ovf_o bus_err_o busy_o wrap_o wr_ptr_o, all of axi_req_o) in reset and %0d cycles after release: %0d checks, %0d with X/Z",
+    $display("netlist X check: 23 output fields (trig_o ovf_o bus_err_o busy_o wrap_o wr_ptr_o done_o trig_addr_o trig_addr_valid_o, all of axi_req_o) in reset and %0d cycles after release: %0d checks, %0d with X/Z",
              AfterCycles, checks, bad);
-    $display("netlist X check: after release trig_o=%b ovf_o=%b bus_err_o=%b busy_o=%b wrap_o=%b wr_ptr_o=%h AWVALID=%b WVALID=%b BREADY=%b",
-             trig, ovf, bus_err, busy, wrap, wr_ptr, axi_req[75], axi_req[1], axi_req[0]);
+    $display("netlist X check: after release trig_o=%b ovf_o=%b bus_err_o=%b busy_o=%b wrap_o=%b wr_ptr_o=%h done_o=%b trig_addr_valid_o=%b AWVALID=%b WVALID=%b BREADY=%b",
+             trig, ovf, bus_err, busy, wrap, wr_ptr, done, trig_addr_valid, axi_req[75], axi_req[1], axi_req[0]);
     if (bad != 0) $fatal(1, "netlist X check FAILED: %0d output checks saw X or Z", bad);
     $display("netlist X check PASSED");
     $finish;

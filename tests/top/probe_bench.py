@@ -19,8 +19,8 @@ from model import capture_model, rx_model, trig_model
 from model.ot_types import (CAP_FLUSH, CAP_PRETRIG, CAP_TRIGGERED, ChCfg, Frame, GlbCfg, Record,
                             pack_cfg)
 from top_bench import (BURST_LEN, MAX_OUTSTANDING, OVERSAMPLE, PARAMS, PERIOD_NS, PRE_DEPTH,
-                       TS_MASK, TopBench, TxFormat, channel_cfg, rec_str, stall_gen,
-                       to_frame)
+                       TS_MASK, TopBench, TxFormat, capture_chain, channel_cfg, rec_str,
+                       stall_gen, to_frame)
 from top_bench import block_stall_gen as slow_gen  # a slow memory
 
 N_CH = int(PARAMS.get("N_CH", 4))
@@ -113,58 +113,55 @@ class Session:
 
 
 class Prediction:
-    def __init__(self, bench, frames, adopts, ctrl, end_cycle):
+    def __init__(self, bench, frames, adopts, ctrl, end_cycle, pushes):
         self.frames = frames
         self.adopt_cycles = adopts
         self.ctrl = ctrl
         self.end_cycle = end_cycle
         self.sessions = []
-        self._pack(bench)
+        self.pushes = pushes
+        self._pack(bench, pushes)
 
-    def _pack(self, bench):
-        n_ch = bench.n_ch
-        pack = capture_model.PackModel(n_ch)
-        done = sorted(((f.done_cycle, c, f) for c, frames in enumerate(self.frames)
-                       for f in frames), key=lambda item: (item[0], item[1]))
-        waiting = [[] for _ in range(n_ch)]
-        index = 0
-        session = None
+    def _pack(self, bench, pushes):
         prev_state = None
+        session = None
+        starts = {n for n, out in enumerate(self.ctrl) if out["arm_start"]}
+        by_cycle = {}
+        for push in pushes:
+            by_cycle.setdefault(push.cycle, []).append(push)
         for n in range(self.end_cycle + 1):
             out_ctrl = self.ctrl[n]
             state = out_ctrl["state"]
             if session is not None and prev_state != state:
                 if state == CAP_TRIGGERED and session.trigger_cycle is None:
                     session.trigger_cycle = n - 1
-                if state == CAP_FLUSH:
+                if state == CAP_FLUSH and session.flush_cycle is None:
                     session.flush_cycle = n
                 if state not in (CAP_PRETRIG, CAP_TRIGGERED, CAP_FLUSH) and session.end_cycle is None:
                     session.end_cycle = n
             prev_state = state
-            while index < len(done) and done[index][0] + 1 <= n:
-                waiting[done[index][1]].append(done[index][2])
-                index += 1
-            valid = sum(1 << c for c in range(n_ch) if waiting[c])
-            if not valid and not pack.push and not out_ctrl["arm_start"]:
-                continue
-            heads = [to_frame(waiting[c][0]) if waiting[c] else Frame() for c in range(n_ch)]
-            out = pack.step({"frame_valid": valid, "frame": heads})
-            if out["granted"] is not None:
-                waiting[out["granted"]].pop(0)
-            if out_ctrl["ts_clear"]:
-                # A completed frame not taken in a ts_clear cycle is discarded (spec 4.4).
-                for c in range(n_ch):
-                    waiting[c] = []
-            if out["push"] and session is not None:
-                if out_ctrl["store"] and out_ctrl["pretrig"]:
-                    session.pretrig.append(out["push_rec"])
-                elif out_ctrl["store"]:
-                    session.post.append((n, out["push_rec"]))
+            for push in by_cycle.get(n, ()):
+                if session is None:
+                    continue
+                if push.kind == "pretrig":
+                    session.pretrig.append(push.record)
+                elif push.kind in ("post", "dropped"):
+                    # written() decides the drops from the responses
+                    session.post.append((n, push.record))
                 else:
-                    session.discarded.append((n, out["push_rec"]))
-            if out_ctrl["arm_start"]:
-                session = Session(n, GlbCfg.unpack(out_ctrl["glb_cfg"]))
+                    session.discarded.append((n, push.record))
+            if n in starts:
+                session = Session(n, GlbCfg.unpack(bench_glb(bench, n)))
                 self.sessions.append(session)
+
+
+def bench_glb(bench, cycle):
+    """The pending global configuration in a cycle (latched by an arm in it)."""
+    glb = GlbCfg()
+    for apply_cycle, _, value in bench.apply_log:
+        if apply_cycle + 1 <= cycle:
+            glb = value
+    return glb.pack()
 
 
 class ProbeBench:
@@ -215,6 +212,8 @@ class ProbeBench:
         dut.cfg_i.value = pack_cfg([ChCfg() for _ in range(self.n_ch)], GlbCfg())
         dut.cfg_apply_i.value = 0
         dut.arm_i.value = 0
+        if hasattr(dut, "ts_deposit_i"):
+            dut.ts_deposit_i.value = 0
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
         dut.m_axi_bvalid.value = 0
@@ -406,26 +405,17 @@ class ProbeBench:
             wr_idle = ring_empty = [1] * (end_cycle + 1)
         bus_err = self.levels("bus_err_o", end_cycle)
 
-        def run_ctrl(hit_mask):
-            ctrl = capture_model.CtrlModel(self.n_ch)
-            return [ctrl.step({"arm": arm[n], "hit": hit_mask[n], "glb_cfg": glb_at[n],
-                                "wr_idle": wr_idle[n], "ring_empty": ring_empty[n],
-                                "bus_err": bus_err[n]})
-                    for n in range(end_cycle + 1)]
+        def chain(frames):
+            return capture_chain(self.n_ch, frames, run_channels.dropped, arm, glb_at, wr_idle,
+                                 ring_empty, bus_err, end_cycle)
 
         # The arm cycles (ts_clear, spec 4.4) decide which frames are dropped,
-        # and the frames' hits move the arm cycles: iterate to a fixed point.
+        # and the frames' hits and records move the arm cycles: iterate to a
+        # fixed point.
         clears = []
         for _ in range(8):
             frames, _ = run_channels(lambda cyc: cyc, clears)
-            hit_mask = [0] * (end_cycle + 1)
-            # Every hit_o: completed frames and dropped frames whose strobe
-            # came before their window.
-            for c, chan_frames in enumerate(frames):
-                for frame in chan_frames + run_channels.dropped[c]:
-                    if frame.trigger and 0 <= frame.strobe_cycle <= end_cycle:
-                        hit_mask[frame.strobe_cycle] |= 1 << c
-            ctrl_out = run_ctrl(hit_mask)
+            ctrl_out, _, _ = chain(frames)
             found = [n for n, out in enumerate(ctrl_out) if out["arm_start"]]
             if found == clears:
                 break
@@ -435,7 +425,13 @@ class ProbeBench:
         ts = [out["ts"] for out in ctrl_out]
         frames, adopts = run_channels(lambda cyc: ts[cyc] if 0 <= cyc <= end_cycle else 0,
                                       clears)
-        pred = Prediction(self, frames, adopts, ctrl_out, end_cycle)
+        ctrl_out, pushes, _ = chain(frames)
+        hit_mask = [0] * (end_cycle + 1)
+        for c, chan_frames in enumerate(frames):
+            for frame in chan_frames + run_channels.dropped[c]:
+                if getattr(frame, "hit", frame.trigger) and 0 <= frame.strobe_cycle <= end_cycle:
+                    hit_mask[frame.strobe_cycle] |= 1 << c
+        pred = Prediction(self, frames, adopts, ctrl_out, end_cycle, pushes)
         pred.hit_mask = hit_mask
         pred.arm = arm
         return pred

@@ -2,7 +2,8 @@
 // builds the N_CH-channel cfg_t, flattens AXI to cocotbext-axi names (m_axi_
 // prefix), retimes the test lines to falling clock edges so every rx_i change
 // has one well-defined first sampling edge, counts AXI4 violations and exposes
-// the controller's wr_idle/ring_empty inputs, which depend on memory timing.
+// the controller's wr_idle/ring_empty inputs and the writer's commits, which
+// depend on memory timing.
 // The shared pieces come in through rtl/, the include directory of every
 // odeon_trig build, so a test's BUILD sources need not list them.
 `include "axi_write_flatten.sv"
@@ -11,9 +12,13 @@
 module tb_odeon_trig #(
     parameter int unsigned N_CH = 4,
     parameter int unsigned OVERSAMPLE = 16,
+    parameter int unsigned ACC_W = 24,
     parameter int unsigned PRE_DEPTH = 32,
     parameter int unsigned BURST_LEN = 16,
     parameter int unsigned MAX_OUTSTANDING = 2,
+    parameter logic [3:0] AW_ID = 4'd0,
+    parameter logic [3:0] AW_CACHE = 4'b0011,
+    parameter logic [2:0] AW_PROT = 3'b000,
     parameter int unsigned CfgW = N_CH * $bits(ot_pkg::ch_cfg_t) + $bits(ot_pkg::glb_cfg_t)
 ) (
     input  logic            clk_i,
@@ -39,12 +44,17 @@ module tb_odeon_trig #(
     input  logic [CfgW-1:0] cfg_i,
     input  logic            cfg_apply_i,
     input  logic            arm_i,
+    // testbench only: high around a deposit into the controller's time base
+    input  logic            ts_deposit_i,
     output logic            trig_o,
     output logic [    31:0] wr_ptr_o,
     output logic            ovf_o,
     output logic            bus_err_o,
     output logic            busy_o,
     output logic            wrap_o,
+    output logic            done_o,
+    output logic [    31:0] trig_addr_o,
+    output logic            trig_addr_valid_o,
     output logic [    15:0] axi_violations_o,
     output logic [    15:0] aw_count_o,
     output logic [    15:0] b_count_o,
@@ -52,6 +62,8 @@ module tb_odeon_trig #(
     output logic [     7:0] aw_last_len_o,
     output logic            obs_wr_idle_o,
     output logic            obs_ring_empty_o,
+    output logic            obs_commit_o,
+    output logic [     7:0] obs_commit_len_o,
     // AXI4 write channels, master side
     output logic [     3:0] m_axi_awid,
     output logic [    31:0] m_axi_awaddr,
@@ -112,38 +124,57 @@ module tb_odeon_trig #(
   odeon_trig #(
       .N_CH           (N_CH),
       .OVERSAMPLE     (OVERSAMPLE),
-      .ACC_W          (24),
+      .ACC_W          (ACC_W),
       .PRE_DEPTH      (PRE_DEPTH),
       .BURST_LEN      (BURST_LEN),
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT),
       .cfg_t          (nch_cfg_t),
       .axi_req_t      (ot_pkg::axi_req_t),
       .axi_rsp_t      (ot_pkg::axi_rsp_t)
   ) u_dut (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .rx_i       (rx_q[N_CH-1:0]),
-      .cfg_i      (cfg),
-      .cfg_apply_i(cfg_apply_i),
-      .arm_i      (arm_i),
-      .trig_o     (trig_o),
-      .axi_req_o  (axi_req),
-      .axi_rsp_i  (axi_rsp),
-      .wr_ptr_o   (wr_ptr_o),
-      .ovf_o      (ovf_o),
-      .bus_err_o  (bus_err_o),
-      .busy_o     (busy_o),
-      .wrap_o     (wrap_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rx_i             (rx_q[N_CH-1:0]),
+      .cfg_i            (cfg),
+      .cfg_apply_i      (cfg_apply_i),
+      .arm_i            (arm_i),
+      .trig_o           (trig_o),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .wr_ptr_o         (wr_ptr_o),
+      .ovf_o            (ovf_o),
+      .bus_err_o        (bus_err_o),
+      .busy_o           (busy_o),
+      .wrap_o           (wrap_o),
+      .done_o           (done_o),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o)
   );
 
   // The controller's two inputs that follow the memory's pace (spec 7.2):
   // a test may feed them to the controller model instead of predicting them.
   assign obs_wr_idle_o    = u_dut.wr_idle;
   assign obs_ring_empty_o = u_dut.ring_empty;
+  // The writer's commits free buffer entries at the memory's pace: a test that
+  // predicts full-buffer drops feeds them to the buffer model.
+  assign obs_commit_o     = u_dut.commit;
+  assign obs_commit_len_o = 8'(u_dut.commit_len);
+
+  // The timestamp-wrap test deposits the controller's counter: the counter's
+  // own step assertion cannot hold across the deposit, so the controller's
+  // assertions are off from the rising edge of ts_deposit_i to its falling edge.
+  always @(posedge ts_deposit_i) $assertoff(0, u_dut.u_capture_ctrl);
+  always @(negedge ts_deposit_i) $asserton(0, u_dut.u_capture_ctrl);
 
   axi_write_checker #(
       .BURST_LEN      (BURST_LEN),
-      .MAX_OUTSTANDING(MAX_OUTSTANDING)
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT)
   ) u_axi_check (
       .*
   );

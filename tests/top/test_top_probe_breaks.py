@@ -6,7 +6,7 @@ against the models; one record per break, none from a disabled channel.
 BUILD = {
     "toplevel": "tb_odeon_trig",
     "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
-    "timeout_s": 300,
+    "timeout_s": 900,
 }
 
 import cocotb
@@ -73,8 +73,9 @@ async def test_breaks_and_disabled_channel(dut):
     await all_channels(short_break)
     await all_channels(long_break)
     await all_channels(traffic)
-    # Re-enable while the disabled channel's line is low: it adopts only once
-    # the line is high again (an idle point), so this break gives no record.
+    # Re-enable while the disabled channel's line is low: a disabled channel
+    # is at an idle point in every cycle and adopts at once, but it waits in
+    # LINE_WAIT for the line to rise (spec 2.3, 4.3): this break gives no record.
     low = cocotb.start_soon(bench.hold_low(OFF_CH, 8 * frame_ns(OFF_CH)))
     await Timer(2 * frame_ns(OFF_CH), unit="ns")
     await bench.apply(chans, glb)
@@ -107,7 +108,14 @@ async def test_breaks_and_disabled_channel(dut):
     low_start = next(bench.rx_cycle(t) for t, _, _, kind in reversed(bench.tx_log[OFF_CH])
                      if kind == "long_break")
     low_end = low_start + 8 * frame_ns(OFF_CH) // 20
-    assert on_from >= low_end, f"ch{OFF_CH} adopted in cycle {on_from}, line low until {low_end}"
+    assert on_from == reenable_cycle + 1, \
+        f"ch{OFF_CH} (disabled, idle) adopted in cycle {on_from}, the apply was in {reenable_cycle}"
+    off_recs = sorted(r.ts + session.arm_cycle + 2 for r in
+                      (Record.unpack(x) for x in records) if r.channel == OFF_CH)
+    first_after = next((cyc for cyc in off_recs if cyc > on_from), None)
+    assert first_after is not None and first_after > low_end, (
+        f"ch{OFF_CH}: first record after the re-enable starts in cycle {first_after}, the line "
+        f"was low until {low_end}")
     recs = [Record.unpack(r) for r in records]
     for c in range(4):
         sent = [(bench.rx_cycle(t), kind) for t, _, _, kind in bench.tx_log[c]

@@ -12,14 +12,14 @@ from dataclasses import dataclass, replace
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from cocotbext.axi.constants import AxiResp
 from cocotbext.uart import UartSource
 
 from model import capture_model, rx_model, trig_model
-from model.ot_types import (CAP_PRETRIG, CAP_TRIGGERED, PAR_EVEN, PAR_NONE, PAR_ODD,
+from model.ot_types import (CAP_FLUSH, CAP_PRETRIG, CAP_TRIGGERED, PAR_EVEN, PAR_NONE, PAR_ODD,
                             TRIG_LEVEL, TS_SYNC_LATENCY, TS_W, ChCfg, Frame, GlbCfg, Record,
                             baud_inc_for, pack_cfg)
 
@@ -27,6 +27,7 @@ N_CH = 4
 PERIOD_NS = 20
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 OVERSAMPLE = int(PARAMS.get("OVERSAMPLE", 16))
+ACC_W = int(PARAMS.get("ACC_W", 24))
 PRE_DEPTH = int(PARAMS.get("PRE_DEPTH", 32))
 BURST_LEN = int(PARAMS.get("BURST_LEN", 16))
 MAX_OUTSTANDING = int(PARAMS.get("MAX_OUTSTANDING", 2))
@@ -122,6 +123,12 @@ class TopBench:
         self.b_seen = 0
         self.sources = []
         self.ram = None
+        self.obs_events = {}       # output name -> [(time ns, value)]
+        self.aw_trace = []         # (issue cycle, addr, beats)
+        self.w_trace = []          # (cycle, data, last) of every W beat accepted
+        self.commit_trace = []     # (cycle, length) of the writer's commits (harness)
+        self.b_trace = []          # (B handshake cycle, bresp)
+        self.ts_deposits = []      # (cycle, value): ts deposited at the start of cycle
 
     def cover(self, name):
         if name not in self.covers:
@@ -138,6 +145,8 @@ class TopBench:
         dut.cfg_i.value = pack_cfg([ChCfg() for _ in range(N_CH)], GlbCfg())
         dut.cfg_apply_i.value = 0
         dut.arm_i.value = 0
+        if hasattr(dut, "ts_deposit_i"):
+            dut.ts_deposit_i.value = 0
         dut.m_axi_awready.value = 0
         dut.m_axi_wready.value = 0
         dut.m_axi_bvalid.value = 0
@@ -169,7 +178,54 @@ class TopBench:
         cocotb.start_soon(self._record(dut.rx_o, self.rx_events))
         cocotb.start_soon(self._record(dut.trig_o, self.trig_events))
         cocotb.start_soon(self._record(dut.bus_err_o, self.bus_err_events))
+        # The capture-end and trigger-address outputs, and the harness's
+        # observation points (the netlist harness has only some of them).
+        for name in ("done_o", "trig_addr_o", "trig_addr_valid_o", "wr_ptr_o",
+                     "obs_wr_idle_o", "obs_ring_empty_o"):
+            if hasattr(dut, name):
+                self.obs_events[name] = []
+                cocotb.start_soon(self._record(getattr(dut, name), self.obs_events[name]))
+        cocotb.start_soon(self._record_bursts())
         await ClockCycles(dut.clk_i, 2)
+
+    async def _record_bursts(self):
+        """The AXI handshakes by cycle, sampled before each rising edge: every
+        burst issued (cycle, addr, beats), every W beat accepted (cycle,
+        data, last) and every B handshake (cycle, bresp)."""
+        dut = self.dut
+        aw_held = False
+        has_commit = hasattr(dut, "obs_commit_o")
+        while True:
+            await FallingEdge(dut.clk_i)
+            if int(dut.rst_ni.value) == 0:
+                aw_held = False
+                continue
+            cycle = self.cycle_now()
+            aw_valid = int(dut.m_axi_awvalid.value)
+            if aw_valid and not aw_held:
+                self.aw_trace.append((cycle, int(dut.m_axi_awaddr.value),
+                                      int(dut.m_axi_awlen.value) + 1))
+            aw_held = bool(aw_valid) and not int(dut.m_axi_awready.value)
+            if int(dut.m_axi_wvalid.value) and int(dut.m_axi_wready.value):
+                self.w_trace.append((cycle, int(dut.m_axi_wdata.value),
+                                     int(dut.m_axi_wlast.value)))
+            if int(dut.m_axi_bvalid.value) and int(dut.m_axi_bready.value):
+                self.b_trace.append((cycle, int(dut.m_axi_bresp.value)))
+            if has_commit and int(dut.obs_commit_o.value):
+                self.commit_trace.append((cycle, int(dut.obs_commit_len_o.value)))
+
+    def responses(self, first=0):
+        """[(B handshake cycle, beats, bresp)] from cycle ``first`` on; bursts
+        and responses pair in order (one ID)."""
+        return [(b, self.aw_trace[k][2], resp) for k, (b, resp) in enumerate(self.b_trace)
+                if k < len(self.aw_trace) and b >= first]
+
+    def freed_by_commits(self, cycle, arm_cycle):
+        """For predict(freed=...): buffer entries the writer has committed
+        (commit_o, observed through the harness) after the arm in
+        ``arm_cycle`` and before ``cycle``; a commit frees its entries at the
+        end of its cycle."""
+        return sum(length for c, length in self.commit_trace if arm_cycle < c < cycle)
 
     async def reset_in_operation(self, cycles=4):
         """Assert rst_ni between edges, hold, release on a falling edge; the
@@ -186,6 +242,11 @@ class TopBench:
         self.arm_log = []
         self.apply_log = []
         self.b_seen = 0
+        self.aw_trace = []
+        self.w_trace = []
+        self.b_trace = []
+        self.commit_trace = []
+        self.ts_deposits = []
         await ClockCycles(dut.clk_i, 2)
 
     async def _record(self, signal, events):
@@ -332,8 +393,14 @@ class TopBench:
             values[cycle] = current
         return values
 
-    def predict(self, end_cycle=None, bus_err_from_design=False):
-        """Run the models over the current segment; returns a Prediction."""
+    def predict(self, end_cycle=None, bus_err_from_design=False, observed_mem=False,
+                freed=None):
+        """Run the models over the current segment; returns a Prediction.
+        observed_mem: feed the controller model the design's wr_idle and
+        ring_empty (memory-paced, spec 7.2) instead of 1; freed(cycle,
+        arm_cycle): the buffer entries freed since the arm, by the start of
+        that cycle, so that full-buffer drops are predicted (see
+        ``freed_by_commits``); None: the buffer never fills."""
         end_cycle = end_cycle or self.cycle_now()
         per_ch = self.transitions()
         applies = [(cycle + 1, chans, glb) for cycle, chans, glb in self.apply_log]
@@ -344,7 +411,7 @@ class TopBench:
             sees ts_clear_i in each and the two cycles after it (spec 4.4)."""
             frames_all = []
             for c in range(N_CH):
-                model = rx_model.RxModel(OVERSAMPLE, 24)
+                model = rx_model.RxModel(OVERSAMPLE, ACC_W)
                 cfgs = [(pend, chans[c]) for pend, chans, _ in applies]
                 for pend, raw in cfgs:
                     model.set_cfg(pend, raw)
@@ -353,7 +420,7 @@ class TopBench:
                     # The matcher's strobe-cycle framing flag is stop 1 only.
                     frame.framing1_err = frame.stop1_err
                 trig_model.channel_hits(frames, model.adopt_cycles, cfgs,
-                                        dropped=model.dropped)
+                                        dropped=model.dropped, acc_w=ACC_W)
                 frames_all.append((frames, model.adopt_cycles, model.dropped))
             return frames_all
 
@@ -368,28 +435,29 @@ class TopBench:
         bus_err = self.out_levels(self.bus_err_events, end_cycle) if bus_err_from_design \
             else [0] * (end_cycle + 1)
 
-        def control(channels):
-            # Every hit_o: completed frames and dropped frames whose strobe
-            # came before their clear.
-            hit_mask = [0] * (end_cycle + 1)
-            for c, (frames, _, dropped) in enumerate(channels):
-                for frame in frames + dropped:
-                    if frame.trigger and 0 <= frame.strobe_cycle <= end_cycle:
-                        hit_mask[frame.strobe_cycle] |= 1 << c
-            ctrl = capture_model.CtrlModel(N_CH)
-            return [ctrl.step({"arm": arm[n], "hit": hit_mask[n], "glb_cfg": glb_at[n],
-                               "wr_idle": 1, "ring_empty": 1, "bus_err": bus_err[n]})
-                    for n in range(end_cycle + 1)]
+        mem_paced = observed_mem or freed is not None
+        if observed_mem:
+            wr_idle = self.out_levels(self.obs_events["obs_wr_idle_o"], end_cycle)
+            ring_empty = self.out_levels(self.obs_events["obs_ring_empty_o"], end_cycle)
+        else:
+            wr_idle = ring_empty = [1] * (end_cycle + 1)
+
+        def chain(channels):
+            frames = [frames for frames, _, _ in channels]
+            dropped = [dropped for _, _, dropped in channels]
+            return capture_chain(N_CH, frames, dropped, arm, glb_at, wr_idle, ring_empty,
+                                 bus_err, end_cycle, freed=freed,
+                                 ts_deposits=self.ts_deposits)
 
         # The arm cycles clear ts and drop the frames across their ts_clear
-        # windows (spec 4.4);
-        # the frames' hits move the controller, whose arm cycles these are:
-        # repeat until the arm cycles stay put (hits only decide when a
-        # disarm passes through FLUSH, so this settles in a pass or two).
+        # windows (spec 4.4); the frames' hits and records move the
+        # controller, whose arm cycles these are: repeat until the arm cycles
+        # stay put (they move only where a capture's end depends on its
+        # frames, so this settles in a pass or two).
         clears = []
         for _ in range(6):
             channels = run_channels(lambda cyc: cyc, clears)
-            ctrl_out = control(channels)
+            ctrl_out, _, _ = chain(channels)
             arm_starts = [n for n, out in enumerate(ctrl_out) if out["arm_start"]]
             if arm_starts == clears:
                 break
@@ -398,11 +466,15 @@ class TopBench:
             raise AssertionError(f"prediction: arm cycles do not settle ({clears[:8]})")
         ts = [out["ts"] for out in ctrl_out]
         second = run_channels(lambda cyc: ts[cyc] if 0 <= cyc <= end_cycle else 0, clears)
+        ctrl_out, pushes, discarded = chain(second)
+        assert [n for n, out in enumerate(ctrl_out) if out["arm_start"]] == clears, \
+            "prediction: the arm cycles moved with the timestamps"
         pred = Prediction(self, [(frames, adopts) for frames, adopts, _ in second], ctrl_out,
-                          end_cycle)
+                          end_cycle, pushes, discarded)
         pred.dropped = [dropped for _, _, dropped in second]
         pred.arm_starts = clears
         pred.ts_clear = rx_model.ts_clear_window(clears)
+        pred.mem_paced = mem_paced
         return pred
 
     # ------------------------------------------------------------ memory
@@ -475,6 +547,85 @@ class TopBench:
                 f"cycle {n}: trig_o {observed[n]}, model {expected[n]}"
                 f" (model rises at {[k for k in range(first, last + 1) if expected[k] and not expected[k - 1]][:5]},"
                 f" design at {[k for k in range(first, last + 1) if observed[k] and not observed[k - 1]][:5]})")
+
+    # ------------------------------------------------------------ capture end
+    def level_at(self, name, cycle):
+        """A recorded output's value in a cycle of the current segment."""
+        return self.out_levels(self.obs_events[name], cycle)[cycle]
+
+    async def wait_done(self, max_cycles=60000):
+        """Until done_o is high and busy_o low (the capture ended on its count)."""
+        await self.wait_for(lambda: int(self.dut.done_o.value) == 1
+                            and int(self.dut.busy_o.value) == 0, max_cycles, "done_o")
+        await ClockCycles(self.dut.clk_i, 4)
+
+    def trigger_index(self, records):
+        """Index of the trigger record (the first with its flag) in a record list."""
+        return next((k for k, r in enumerate(records) if Record.unpack(r).trigger), None)
+
+    def check_trig_addr(self, pred, session, glb, bus_err=False):
+        """trig_addr_o and trig_addr_valid_o (spec 8) against the model: the
+        address of the trigger record in the predicted write order, valid
+        from the cycle after the B handshake of the burst holding that beat
+        (the beat is found on the bus by its position in the write order).
+        Returns the trigger record's index in the write order (None: none)."""
+        dut = self.dut
+        base, size = glb.ring_base & ~7, glb.ring_size & ~7
+        index = self.trigger_index(session.expected)
+        valid_now = int(dut.trig_addr_valid_o.value)
+        addr_now = int(dut.trig_addr_o.value)
+        valid = self.out_levels(self.obs_events["trig_addr_valid_o"], pred.end_cycle)
+        first = session.arm_cycle + 1
+        if index is None or size < 8:
+            assert valid_now == 0 and not any(valid[first:]), "trig_addr_valid_o without a trigger record"
+            assert addr_now == 0, f"trig_addr_o {addr_now:#x} without a trigger record"
+            return None
+        exp_addr = base + (8 * index) % size
+        # The burst holding beat `index` of this capture, and its response.
+        beats = [w for w in self.w_trace if w[0] > session.arm_cycle]
+        assert len(beats) > index, f"trigger record {index}: only {len(beats)} beats on the bus"
+        assert (beats[index][1] >> 55) & 1, "the beat at the trigger record's place has no trigger bit"
+        burst = sum(1 for w in beats[:index] if w[2])
+        responses = [b for b in self.b_trace if b[0] > session.arm_cycle]
+        errors_before = [r for r in responses[:burst + 1] if r[1] in (RESP_SLVERR, RESP_DECERR)]
+        if bus_err and (errors_before or len(responses) <= burst):
+            assert valid_now == 0 and not any(valid[first:]), \
+                "trig_addr_valid_o set although the trigger record's burst was not committed"
+            self.log.info("trigger record %d at %#x: its burst got no OKAY, never valid",
+                          index, exp_addr)
+            return index
+        assert not errors_before, f"error response before the trigger record's burst: {responses}"
+        b_cycle = responses[burst][0]
+        rise = next((n for n in range(first, pred.end_cycle + 1) if valid[n]), None)
+        assert rise == b_cycle + 1, (
+            f"trig_addr_valid_o rises in cycle {rise}, the trigger burst's response was in "
+            f"cycle {b_cycle}")
+        assert all(valid[rise:]), "trig_addr_valid_o fell before the next arm"
+        assert addr_now == exp_addr, (
+            f"trig_addr_o {addr_now:#x}, trigger record {index} of the write order at {exp_addr:#x}")
+        self.log.info("trigger record %d at %#x, valid from cycle %d", index, exp_addr, rise)
+        return index
+
+    def check_done(self, pred, session, expect):
+        """done_o per cycle of the session against the model."""
+        last = pred.end_cycle
+        for index, other in enumerate(pred.sessions):
+            if other is session and index + 1 < len(pred.sessions):
+                last = pred.sessions[index + 1].arm_cycle
+        observed = self.out_levels(self.obs_events["done_o"], pred.end_cycle)
+        model = [out["done"] for out in pred.ctrl]
+        if pred.mem_paced:
+            for n in range(session.arm_cycle + 1, last + 1):
+                assert observed[n] == model[n], f"cycle {n}: done_o {observed[n]}, model {model[n]}"
+        else:
+            # The model's flush ends as if memory kept pace: done_o may rise later.
+            assert observed[last] == model[last] == int(expect), (
+                f"done_o {observed[last]}, model {model[last]}, expected {int(expect)}")
+            rise_obs = next((n for n in range(session.arm_cycle + 1, last + 1) if observed[n]), None)
+            rise_mod = next((n for n in range(session.arm_cycle + 1, last + 1) if model[n]), None)
+            assert (rise_obs is None) == (rise_mod is None)
+            if rise_obs is not None:
+                assert rise_obs >= rise_mod, f"done_o rose in cycle {rise_obs}, before the model ({rise_mod})"
 
     # ------------------------------------------------------------ sigrok
     def sigrok_check(self, pred, records, channels, strict_channels, from_cycle=None):
@@ -640,7 +791,8 @@ def build_dir():
     module = os.environ.get("COCOTB_TEST_MODULES", "top").split(",")[0]
     variant = os.environ.get("OT_TEST_VARIANT", "default")
     root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-    path = os.path.join(root, "build", "test", f"{module}.{variant}")
+    build_root = os.environ.get("OT_BUILD_DIR", os.path.join(root, "build"))
+    path = os.path.join(build_root, "test", f"{module}.{variant}")
     os.makedirs(path, exist_ok=True)
     return path
 
@@ -678,6 +830,182 @@ def parse_sigrok(text):
     return out
 
 
+class ChainPush:
+    """One packer push in the chain: its cycle, the session it falls in, the
+    record as written (lost fields applied) and what the buffer did with it:
+    ``pretrig`` (written by the PRETRIG rule), ``post`` (written after the
+    trigger event), ``dropped`` (full buffer), ``discarded`` (not taken, or
+    PRETRIG with pre_depth 0)."""
+
+    def __init__(self, cycle, session, record, kind, capt, state):
+        self.cycle = cycle
+        self.session = session
+        self.record = record
+        self.kind = kind
+        self.capt = capt
+        self.state = state
+
+
+def capture_chain(n_ch, frames, dropped, arm, glb_at, wr_idle, ring_empty, bus_err, end_cycle,
+                  freed=None, pre_depth_param=None, ts_deposits=()):
+    """The capture path of the top, cycle by cycle (spec 5.3, 6.2, 7): the
+    controller model, the packer model and the buffer's store rule, fed with
+    the receiver models' frames. In each frame's stop strobe cycle the
+    controller's ``capture`` and ``fire`` give the frame its ``capt`` bit and
+    its ``trigger`` field (``hit & fire``); the frames' ungated hits are the
+    controller's ``hit_i``; the channels' ``inflight`` (a captured frame from
+    the cycle after its strobe through its grant), the packer's
+    ``push_capt`` and the buffer's ``stored``/``stored_trig`` go back to the
+    controller in the same cycle.
+
+    frames, dropped: per channel, the completed frames and those dropped
+    across an arm (spec 4.4; one whose strobe came before its clear still
+    makes an event). arm, glb_at (GlbCfg pending), wr_idle, ring_empty,
+    bus_err: per cycle. freed(cycle, arm_cycle): entries the writer has
+    freed in the buffer by the start of that cycle, counted from the arm in
+    arm_cycle (None: the memory keeps up, the buffer never fills). ts_deposits: (cycle, value)
+    pairs, the time base set to value from the start of that cycle (a
+    testbench deposit into the controller's counter). Returns (ctrl outputs per
+    cycle, pushes [ChainPush], frames discarded from a frame register by
+    ts_clear [(cycle, channel, frame)])."""
+    pre_depth_param = pre_depth_param or PRE_DEPTH
+    depth = 2 * pre_depth_param
+    ctrl = capture_model.CtrlModel(n_ch)
+    pack = capture_model.PackModel(n_ch)
+    strobes = {}
+    for c in range(n_ch):
+        for frame in list(frames[c]) + [f for f in dropped[c] if f.strobe_cycle >= 0]:
+            if 0 <= frame.strobe_cycle <= end_cycle:
+                strobes.setdefault(frame.strobe_cycle, []).append((c, frame))
+    done = sorted(((f.done_cycle, c, f) for c in range(n_ch) for f in frames[c]),
+                  key=lambda item: (item[0], item[1]))
+    drop_end = {}
+    for c in range(n_ch):
+        for frame in dropped[c]:
+            if frame.strobe_cycle >= 0:
+                # A ts_clear cycle clears the held capt (spec 4.5).
+                drop_end[id(frame)] = max(frame.drop_cycle, frame.strobe_cycle + 1)
+    waiting = [[] for _ in range(n_ch)]
+    in_flight = [dict() for _ in range(n_ch)]  # id -> frame, captured and not yet granted
+    leave_after = {}                           # cycle -> [(channel, frame id)]
+    flying = 0
+    outs, pushes, discarded = [], [], []
+    index = 0
+    session = -1
+    arm_cycle = 0
+    keep = 0
+    held_pre = 0
+    writes = 0        # entries written since the arm (pre-trigger ones once kept)
+    drops = 0
+    deposits = dict(ts_deposits)
+    # Quiet cycles (no strobe, no frame waiting or in flight, no push, the
+    # controller's inputs as in the cycle before and its flops unchanged by
+    # it) repeat the cycle before with ts one higher.
+    prev_key = None
+    prev_steady = False
+    for n in range(end_cycle + 1):
+        if n in deposits:
+            ctrl.ts = deposits[n] & TS_MASK
+        key = (arm[n], wr_idle[n], ring_empty[n], bus_err[n], id(glb_at[n]))
+        quiet = (n not in strobes and not flying and not pack.push and not any(waiting)
+                 and (index >= len(done) or done[index][0] + 1 > n))
+        if quiet and prev_steady and key == prev_key:
+            out = dict(outs[-1])
+            out["ts"] = ctrl.ts
+            ctrl.ts = (ctrl.ts + 1) & TS_MASK
+            outs.append(out)
+            for c, frame_key in leave_after.pop(n, ()):
+                if in_flight[c].pop(frame_key, None) is not None:
+                    flying -= 1
+            continue
+        before = ctrl.signature()
+        pre = ctrl.comb(arm[n], wr_idle[n])
+        hit_mask = 0
+        for c, frame in strobes.get(n, ()):
+            hit = int(getattr(frame, "hit", frame.trigger))
+            if hit:
+                hit_mask |= 1 << c
+            frame.hit = hit
+            frame.trigger = hit & pre["fire"]
+            frame.capt = pre["capture"]
+            if frame.capt:
+                end = drop_end.get(id(frame))
+                in_flight[c][id(frame)] = frame
+                flying += 1
+                if end is not None:
+                    leave_after.setdefault(end, []).append((c, id(frame)))
+        inflight_mask = 0
+        if flying:
+            for c in range(n_ch):
+                if in_flight[c] and any(f.strobe_cycle < n for f in in_flight[c].values()):
+                    inflight_mask |= 1 << c
+        while index < len(done) and done[index][0] + 1 <= n:
+            waiting[done[index][1]].append(done[index][2])
+            index += 1
+        push = {"push": 0, "push_rec": 0, "push_capt": 0}
+        if any(waiting) or pack.push:
+            valid = sum(1 << c for c in range(n_ch) if waiting[c])
+            heads = [to_frame(waiting[c][0]) if waiting[c] else Frame() for c in range(n_ch)]
+            push = pack.step({"frame_valid": valid, "frame": heads})
+            if push["granted"] is not None:
+                granted = waiting[push["granted"]].pop(0)
+                leave_after.setdefault(n, []).append((push["granted"], id(granted)))
+        if pre["ts_clear"]:
+            # A completed frame not taken in a ts_clear cycle is discarded (spec 4.4).
+            for c in range(n_ch):
+                for frame in waiting[c]:
+                    discarded.append((n, c, frame))
+                    leave_after.setdefault(n, []).append((c, id(frame)))
+                waiting[c] = []
+        stored = stored_trig = 0
+        if push["push"] and session >= 0:
+            taken = not pre["arm_start"] and (
+                pre["store"] or (pre["flush_capt"] and push["push_capt"]))
+            record = push["push_rec"]
+            if not taken:
+                kind = "discarded"
+            elif pre["pretrig"]:
+                kind = "pretrig" if keep else "discarded"
+                if keep:
+                    held_pre = min(held_pre + 1, keep)
+                    writes = held_pre
+            else:
+                held = writes - (freed(n, arm_cycle) if freed is not None else writes)
+                if held < depth:
+                    kind = "post"
+                    if drops:
+                        record = replace(Record.unpack(record), lost=1,
+                                         lost_count=drops).pack()
+                    drops = 0
+                    writes += 1
+                else:
+                    kind = "dropped"
+                    drops = min(drops + 1, capture_model.LOST_COUNT_MAX)
+            stored = int(kind in ("pretrig", "post"))
+            stored_trig = stored & ((record >> 55) & 1)
+            pushes.append(ChainPush(n, session, record, kind, push["push_capt"], pre["state"]))
+        out = ctrl.step({"arm": arm[n], "hit": hit_mask, "glb_cfg": glb_at[n],
+                         "wr_idle": wr_idle[n], "ring_empty": ring_empty[n],
+                         "bus_err": bus_err[n], "inflight": inflight_mask,
+                         "push_capt": push["push_capt"], "stored": stored,
+                         "stored_trig": stored_trig, "comb": pre})
+        out["inflight"] = inflight_mask
+        out["push_capt"] = push["push_capt"]
+        out["stored"] = stored
+        outs.append(out)
+        for c, frame_key in leave_after.pop(n, ()):
+            if in_flight[c].pop(frame_key, None) is not None:
+                flying -= 1
+        prev_steady = quiet and ctrl.signature() == before and not out["arm_start"]
+        prev_key = key
+        if out["arm_start"]:
+            session += 1
+            arm_cycle = n
+            keep = min(glb_at[n].pre_depth, pre_depth_param)
+            held_pre = writes = drops = 0
+    return outs, pushes, discarded
+
+
 class Session:
     """One arm-to-arm stretch of the prediction."""
 
@@ -687,7 +1015,12 @@ class Session:
         self.pretrig = []
         self.post = []
         self.post_with_cycles = []
+        self.dropped = []
         self.trigger_cycle = None
+        self.flush_cycle = None
+        self.stop_cycle = None
+        self.end_cycle = None
+        self.ctrl = None
 
     @property
     def retained(self):
@@ -700,66 +1033,53 @@ class Session:
 
 class Prediction:
     """Frames per channel, controller outputs per cycle and the records each
-    session must leave in memory (no drops assumed)."""
+    session must leave in memory (drops only where ``freed`` was given)."""
 
-    def __init__(self, bench, channels, ctrl, end_cycle):
+    def __init__(self, bench, channels, ctrl, end_cycle, pushes, discarded):
         self.channels = channels
         self.ctrl = ctrl
         self.end_cycle = end_cycle
         self.frames = [frames for frames, _ in channels]
         self.adopt_cycles = [adopts for _, adopts in channels]
         self.sessions = []
+        self.pushes = pushes
         # Completed frames discarded from a receiver's frame register during
         # ts_clear, and records pushed while store was low in PRETRIG or
         # TRIGGERED (spec 4.4): (cycle, channel, frame) and (cycle, record).
-        self.discarded = []
-        self.unstored = []
-        self._pack(bench)
-
-    def _pack(self, bench):
-        pack = capture_model.PackModel(N_CH)
-        done = []
-        for c, frames in enumerate(self.frames):
-            for frame in frames:
-                done.append((frame.done_cycle, c, frame))
-        done.sort(key=lambda item: (item[0], item[1]))
-        waiting = [[] for _ in range(N_CH)]
-        index = 0
-        session = None
-        for n in range(self.end_cycle + 1):
-            out_ctrl = self.ctrl[n]
-            while index < len(done) and done[index][0] + 1 <= n:
-                waiting[done[index][1]].append(done[index][2])
-                index += 1
-            valid = sum(1 << c for c in range(N_CH) if waiting[c])
-            if not valid and not pack.push and not out_ctrl["arm_start"] \
-                    and not (out_ctrl["state"] == CAP_TRIGGERED and session is not None
-                             and session.trigger_cycle is None):
+        self.discarded = discarded
+        self.unstored = [(p.cycle, p.record) for p in pushes
+                         if p.kind == "discarded" and p.state in (CAP_PRETRIG, CAP_TRIGGERED)
+                         and ctrl[p.cycle]["ts_clear"]]
+        for n, out in enumerate(ctrl):
+            if out["arm_start"]:
+                self.sessions.append(Session(n, GlbCfg.unpack(self.glb_pending(bench, n))))
+        for session in self.sessions:
+            session.ctrl = ctrl
+        for index, session in enumerate(self.sessions):
+            last = self.sessions[index + 1].arm_cycle if index + 1 < len(self.sessions) \
+                else end_cycle + 1
+            for n in range(session.arm_cycle + 1, last):
+                state = ctrl[n]["state"]
+                if state == CAP_TRIGGERED and session.trigger_cycle is None:
+                    session.trigger_cycle = n - 1
+                if state == CAP_FLUSH and session.flush_cycle is None:
+                    session.flush_cycle = n
+                if ctrl[n]["stop"] and session.stop_cycle is None:
+                    session.stop_cycle = n - 1
+                if session.flush_cycle is not None and state not in (CAP_FLUSH,) \
+                        and session.end_cycle is None:
+                    session.end_cycle = n
+        for push in pushes:
+            if push.session < 0:
                 continue
-            heads = [to_frame(waiting[c][0]) if waiting[c] else Frame() for c in range(N_CH)]
-            out = pack.step({"frame_valid": valid, "frame": heads})
-            if out["granted"] is not None:
-                waiting[out["granted"]].pop(0)
-            if out_ctrl["ts_clear"]:
-                # A completed frame not taken in a ts_clear cycle is discarded.
-                for c in range(N_CH):
-                    self.discarded += [(n, c, frame) for frame in waiting[c]]
-                    waiting[c] = []
-            if out["push"] and session is not None and out_ctrl["ts_clear"] \
-                    and out_ctrl["state"] in (CAP_PRETRIG, CAP_TRIGGERED):
-                self.unstored.append((n, out["push_rec"]))
-            if out["push"] and session is not None and out_ctrl["store"]:
-                if out_ctrl["pretrig"]:
-                    session.pretrig.append(out["push_rec"])
-                else:
-                    session.post.append(out["push_rec"])
-                    session.post_with_cycles.append((n, out["push_rec"]))
-            if out_ctrl["state"] == CAP_TRIGGERED and session is not None \
-                    and session.trigger_cycle is None:
-                session.trigger_cycle = n - 1
-            if out_ctrl["arm_start"]:
-                session = Session(n, GlbCfg.unpack(self.glb_pending(bench, n)))
-                self.sessions.append(session)
+            session = self.sessions[push.session]
+            if push.kind == "pretrig":
+                session.pretrig.append(push.record)
+            elif push.kind == "post":
+                session.post.append(push.record)
+                session.post_with_cycles.append((push.cycle, push.record))
+            elif push.kind == "dropped":
+                session.dropped.append((push.cycle, push.record))
 
     @staticmethod
     def glb_pending(bench, cycle):
@@ -782,12 +1102,14 @@ class Prediction:
 def to_frame(rx_frame):
     return Frame(ts=rx_frame.ts, data=rx_frame.data, parity_err=rx_frame.parity_err,
                  framing_err=rx_frame.framing_err, brk=rx_frame.brk,
-                 trigger=rx_frame.trigger, gap=rx_frame.gap)
+                 trigger=rx_frame.trigger, gap=rx_frame.gap,
+                 capt=int(getattr(rx_frame, "capt", 0)))
 
 
 def channel_cfg(fmt, enable=1, rx_baud=None, **fields):
     """ChCfg for a receiver matching a sender format (rx_baud: receiver's rate)."""
-    return ChCfg(enable=enable, baud_inc=baud_inc_for(rx_baud or fmt.baud, OVERSAMPLE),
+    return ChCfg(enable=enable, baud_inc=baud_inc_for(rx_baud or fmt.baud, OVERSAMPLE,
+                                                      acc_w=ACC_W),
                  data_bits=fmt.data_bits, parity=fmt.parity, two_stop=fmt.two_stop, **fields)
 
 

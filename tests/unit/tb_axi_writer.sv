@@ -5,9 +5,12 @@
 `include "axi_write_flatten.sv"
 
 module tb_axi_writer #(
-    parameter int unsigned BURST_LEN       = 16,
-    parameter int unsigned MAX_OUTSTANDING = 2,
-    parameter int unsigned PTR_W           = 7
+    parameter int unsigned       BURST_LEN       = 16,
+    parameter int unsigned       MAX_OUTSTANDING = 2,
+    parameter int unsigned       PTR_W           = 7,
+    parameter logic        [3:0] AW_ID           = 4'd0,
+    parameter logic        [3:0] AW_CACHE        = 4'b0011,
+    parameter logic        [2:0] AW_PROT         = 3'b000
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -26,6 +29,8 @@ module tb_axi_writer #(
     output logic             bus_err_o,
     output logic             wrap_o,
     output logic             idle_o,
+    output logic [     31:0] trig_addr_o,
+    output logic             trig_addr_valid_o,
     // AXI4 write channels, master side
     output logic [      3:0] m_axi_awid,
     output logic [     31:0] m_axi_awaddr,
@@ -61,28 +66,33 @@ module tb_axi_writer #(
       .BURST_LEN      (BURST_LEN),
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
       .PTR_W          (PTR_W),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT),
       .axi_req_t      (ot_pkg::axi_req_t),
       .axi_rsp_t      (ot_pkg::axi_rsp_t)
   ) u_writer (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .ring_base_i    (ring_base_i),
-      .ring_size_i    (ring_size_i),
-      .flush_timeout_i(flush_timeout_i),
-      .drain_i        (drain_i),
-      .flush_i        (flush_i),
-      .avail_i        (avail_i),
-      .rd_data_i      (rd_data_i),
-      .axi_rsp_i      (axi_rsp),
-      .rd_en_o        (rd_en_o),
-      .commit_o       (commit_o),
-      .commit_len_o   (commit_len_o),
-      .axi_req_o      (axi_req),
-      .wr_ptr_o       (wr_ptr_o),
-      .bus_err_o      (bus_err_o),
-      .wrap_o         (wrap_o),
-      .idle_o         (idle_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .ring_base_i      (ring_base_i),
+      .ring_size_i      (ring_size_i),
+      .flush_timeout_i  (flush_timeout_i),
+      .drain_i          (drain_i),
+      .flush_i          (flush_i),
+      .avail_i          (avail_i),
+      .rd_data_i        (rd_data_i),
+      .axi_rsp_i        (axi_rsp),
+      .rd_en_o          (rd_en_o),
+      .commit_o         (commit_o),
+      .commit_len_o     (commit_len_o),
+      .axi_req_o        (axi_req),
+      .wr_ptr_o         (wr_ptr_o),
+      .bus_err_o        (bus_err_o),
+      .wrap_o           (wrap_o),
+      .idle_o           (idle_o),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o)
   );
 
 endmodule

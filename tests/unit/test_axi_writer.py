@@ -1,4 +1,5 @@
-"""Unit test of ot_axi_writer against the burst rules of spec section 8.
+"""Unit test of ot_axi_writer against the burst rules of spec section 8, and
+of its trigger-address tracking against TrigAddrModel cycle by cycle.
 
 Python plays the capture buffer (registered read, avail, commit) and checks
 every cycle; cocotbext-axi's AxiRamWrite is the slave, with pause generators
@@ -10,6 +11,7 @@ BUILD = {
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "bl5_mo1", "parameters": {"BURST_LEN": 5, "MAX_OUTSTANDING": 1}},
+        {"name": "aw_attr", "parameters": {"AW_ID": 9, "AW_CACHE": 6, "AW_PROT": 5}},
     ],
     "timeout_s": 900,
 }
@@ -21,14 +23,21 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiWriteBus, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
+
+from model.capture_model import TrigAddrModel
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 BURST_LEN = int(PARAMS.get("BURST_LEN", 16))
 MAX_OUTSTANDING = int(PARAMS.get("MAX_OUTSTANDING", 2))
 PTR_W = int(PARAMS.get("PTR_W", 7))
+# AW attributes: parameters with the documented defaults (spec 1.1, 8).
+AW_ID = int(PARAMS.get("AW_ID", 0))
+AW_CACHE = int(PARAMS.get("AW_CACHE", 0b0011))
+AW_PROT = int(PARAMS.get("AW_PROT", 0b000))
+TRIG_BIT = 55
 BUF_DEPTH = 64
 RESP_OKAY, RESP_EXOKAY, RESP_SLVERR, RESP_DECERR = 0, 1, 2, 3
 # Cycles a registered implementation may lag an event before its flag follows.
@@ -110,6 +119,12 @@ class WriterBench:
 
         self.ram.b_channel.send = send_with_injection
         self.covers = set()
+        self.trig_model = TrigAddrModel()
+        # Where the first record with its trigger bit falls, drawn apart from
+        # the main sequence so that the other draws stay as they were.
+        self.trig_rng = random.Random(seed_name + "-trigger")
+        self.trig_index = None
+        self.trig_checks = 0
         self.session_active = False
         self.errors_allowed_aw_after = []
         self._reset_session(0, 0, 0)
@@ -171,10 +186,13 @@ class WriterBench:
         cocotb.start_soon(self._cycle_loop())
         await ClockCycles(dut.clk_i, 2)
 
-    async def start_session(self, base, size, timeout, inject=None):
+    async def start_session(self, base, size, timeout, inject=None, trig_index="random"):
         dut = self.dut
         await RisingEdge(dut.clk_i)
         self._reset_session(base, size, timeout)
+        if trig_index == "random":
+            trig_index = None if self.trig_rng.random() < 0.2 else self.trig_rng.randrange(40)
+        self.trig_index = trig_index
         self.inject = dict(inject or {})
         dut.ring_base_i.value = base
         dut.ring_size_i.value = size
@@ -196,7 +214,13 @@ class WriterBench:
     def push(self, count, prob=1.0):
         for _ in range(count):
             # Index in the low half keeps a failing beat readable; the rest random.
-            rec = (self.rng.getrandbits(48) << 16) | (len(self.records) + len(self.to_push)) & 0xFFFF
+            index = len(self.records) + len(self.to_push)
+            rec = (self.rng.getrandbits(48) << 16) | index & 0xFFFF
+            # No trigger bit before the trigger record, random after it.
+            if self.trig_index is None or index < self.trig_index:
+                rec &= ~(1 << TRIG_BIT)
+            elif index == self.trig_index:
+                rec |= 1 << TRIG_BIT
             self.to_push.append(rec)
         self.push_prob = prob
 
@@ -242,6 +266,17 @@ class WriterBench:
         assert int(self.dut.wrap_o.value) == int(self.exp_wrap[-1]), "wrap_o at end"
         assert int(self.dut.bus_err_o.value) == 0, "bus_err_o without an error"
         self.check_memory(len(self.records))
+        # Trigger address, independent of the model: the trigger record's place
+        # in the ring, valid once its burst is acknowledged.
+        if self.trig_index is not None and self.trig_index < len(self.records):
+            exp = self.base_eff + (8 * self.trig_index) % self.size_eff
+            assert int(self.dut.trig_addr_valid_o.value) == 1, "trig_addr_valid_o low at the end"
+            assert int(self.dut.trig_addr_o.value) == exp, (
+                f"trig_addr_o {int(self.dut.trig_addr_o.value):#x}, trigger record {self.trig_index}"
+                f" at {exp:#x}")
+        else:
+            assert int(self.dut.trig_addr_valid_o.value) == 0, "trig_addr_valid_o without a trigger record"
+            assert int(self.dut.trig_addr_o.value) == 0
         self.log.info("session: %d records, bursts %s", len(self.records),
                       [b.length for b in self.bursts])
 
@@ -270,7 +305,8 @@ class WriterBench:
             assert guard == bytes([GUARD_FILL] * GUARD_BYTES), f"write outside the ring near {addr:#x}"
 
     # ------------------------------------------------------------ per cycle
-    SHORT = {"rd_en_o": "rd_en", "commit_o": "commit", "commit_len_o": "commit_len"}
+    SHORT = {"rd_en_o": "rd_en", "commit_o": "commit", "commit_len_o": "commit_len",
+             "trig_addr_valid_o": "trig_addr_valid"}
 
     def _sample(self):
         dut = self.dut
@@ -279,7 +315,8 @@ class WriterBench:
                  "m_axi_wvalid", "m_axi_wready", "m_axi_wdata", "m_axi_wstrb", "m_axi_wlast",
                  "m_axi_bvalid", "m_axi_bready", "m_axi_bresp", "rd_en_o", "commit_o",
                  "commit_len_o", "wr_ptr_o", "bus_err_o", "wrap_o", "idle_o", "avail_i",
-                 "drain_i", "flush_i", "start_i")
+                 "drain_i", "flush_i", "start_i", "trig_addr_o", "trig_addr_valid_o",
+                 "ring_base_i", "ring_size_i")
         sample = {}
         for name in names:
             val = getattr(dut, name).value
@@ -293,6 +330,7 @@ class WriterBench:
             await FallingEdge(dut.clk_i)
             self.cycle += 1
             sample = self._sample()
+            self._check_trig_addr(sample)
             if self.session_active and sample["start_i"] == 0:
                 self._check_cycle(sample)
             self._buffer_step(sample)
@@ -301,6 +339,22 @@ class WriterBench:
             if self.rd_data is not None:
                 dut.rd_data_i.value = self.rd_data
             dut.avail_i.value = self.wp - self.rp
+
+    def _check_trig_addr(self, s):
+        """trig_addr_o / trig_addr_valid_o in this cycle against the model (spec 8)."""
+        if s["start_i"]:
+            self.latched_size = s["ring_size_i"]
+        expected = self.trig_model.step({
+            "start": s["start_i"], "ring_base": s["ring_base_i"],
+            "ring_size": getattr(self, "latched_size", 0),
+            "w_hs": s["wvalid"] & s["wready"], "w_data": s["wdata"], "w_last": s["wlast"],
+            "b_hs": s["bvalid"] & s["bready"], "b_resp": s["bresp"]})
+        got = (s["trig_addr_o"], s["trig_addr_valid"])
+        want = (expected["trig_addr"], expected["trig_addr_valid"])
+        assert got == want, (
+            f"cycle {self.cycle}: trig_addr_o {got[0]:#x} valid {got[1]}, model {want[0]:#x} "
+            f"valid {want[1]}")
+        self.trig_checks += 1
 
     def _buffer_step(self, sample):
         if not self.session_active:
@@ -329,7 +383,9 @@ class WriterBench:
         assert s["bready"] == 1, f"cycle {cyc}: BREADY low"
         if s["awvalid"]:
             assert (s["awsize"], s["awburst"], s["awid"], s["awlock"], s["awcache"], s["awprot"]) == \
-                (3, 1, 0, 0, 0, 0), f"cycle {cyc}: AW fixed fields wrong {s}"
+                (3, 1, AW_ID, 0, AW_CACHE, AW_PROT), f"cycle {cyc}: AW fixed fields wrong {s}"
+            if (AW_ID, AW_CACHE, AW_PROT) != (0, 0b0011, 0b000):
+                self.cover("cp_axi_aw_attr")
         if s["wvalid"]:
             assert s["wstrb"] == 0xFF, f"cycle {cyc}: WSTRB {s['wstrb']:#x}"
         # Payload stable while VALID and not READY.
@@ -678,3 +734,73 @@ async def test_random_sessions(dut):
         dut._log.info("random session %d: base %#x size %d timeout %d: %d bursts", session,
                       base, size, timeout, len(bench.bursts))
     bench.stalls()
+
+
+@cocotb.test()
+async def test_trigger_address(dut):
+    """Trigger address (spec 8) against the model every cycle and against the
+    record's ring position at the end: trigger record before and after ring wraps,
+    on the last word of the ring and on the first word after the wrap, in the first
+    beat, none at all; an error response on the trigger record's burst or an earlier
+    one (never valid), EXOKAY and a later error (valid holds); a new start clears
+    both; reset in operation. Cover points: cp_trig_addr_wrap, cp_trig_addr_err."""
+    bench = await make_bench(dut, "axi-writer-trigger-address")
+    rng = bench.rng
+    words = 21
+    base, size = 0x0011_0FC0, words * 8          # crosses a 4 KB boundary too
+    for trig_index in (0, 5, words - 1, words, words + 3, 3 * words - 1, 3 * words, None):
+        bench.stalls(stall_gen(rng, 0.3), stall_gen(rng, 0.3), stall_gen(rng, 0.3))
+        await bench.start_session(base, size, rng.choice([0, 7, 0xFFFF]), trig_index=trig_index)
+        bench.push(4 * words, prob=rng.choice([1.0, 0.4]))
+        await bench.flush_and_finish(limit=20000)
+        if trig_index is not None and trig_index % words in (0, words - 1) and trig_index:
+            bench.cover("cp_trig_addr_wrap")
+    # EXOKAY commits like OKAY.
+    await bench.start_session(base, size, 0xFFFF, inject={0: AxiResp.EXOKAY, 1: AxiResp.EXOKAY},
+                              trig_index=3)
+    bench.push(30)
+    await bench.flush_and_finish()
+    # Error responses: on the trigger record's burst, on an earlier one, on a later one.
+    for bad_burst, trig_index, valid in ((1, 20, 0), (0, 40, 0), (3, 2, 1)):
+        bench.stalls(b=block_stall_gen(rng, 10, 20, 1))
+        await bench.start_session(0x0012_0000, 0x400, 0xFFFF, inject={bad_burst: RESP_SLVERR},
+                                  trig_index=trig_index)
+        bench.push(80)
+        await bench.wait_until(lambda: bench.err_cycle is not None, 4000, "error response")
+        await bench.wait_until(lambda: all(b.b_cycle is not None for b in bench.bursts), 2000,
+                               "issued bursts answered")
+        await ClockCycles(dut.clk_i, 4)
+        assert int(dut.trig_addr_valid_o.value) == valid, (
+            f"error on burst {bad_burst}, trigger record {trig_index}: trig_addr_valid_o "
+            f"{int(dut.trig_addr_valid_o.value)}")
+        if valid:
+            assert int(dut.trig_addr_o.value) == 0x0012_0000 + 8 * trig_index
+        dut.drain_i.value = 0
+        await ClockCycles(dut.clk_i, 4)
+        bench.stalls()
+        bench.cover("cp_trig_addr_err")
+    # A new start clears both.
+    await bench.start_session(0x0013_0000, 0x400, 0xFFFF, trig_index=None)
+    await ClockCycles(dut.clk_i, 3)
+    assert int(dut.trig_addr_valid_o.value) == 0 and int(dut.trig_addr_o.value) == 0
+    bench.push(10)
+    await bench.flush_and_finish()
+    # Reset in operation with the trigger address valid: both clear at once.
+    await bench.start_session(0x0014_0000, 0x400, 0, trig_index=1)
+    bench.push(40)
+    await bench.wait_until(lambda: int(dut.trig_addr_valid_o.value) == 1, 4000, "trigger address")
+    bench.session_active = False
+    dut.rst_ni.value = 0
+    await Timer(2, unit="ns")
+    assert int(dut.trig_addr_valid_o.value) == 0 and int(dut.trig_addr_o.value) == 0
+    bench.to_push.clear()
+    bench.trig_model.reset()
+    await ClockCycles(dut.clk_i, 3)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+    await ClockCycles(dut.clk_i, 3)
+    bench.cover("cp_reset_in_operation")
+    await bench.start_session(0x0015_0000, 0x400, 0, trig_index=7)
+    bench.push(30)
+    await bench.flush_and_finish()
+    dut._log.info("trigger address: %d cycles checked against the model", bench.trig_checks)

@@ -11,7 +11,7 @@ BUILD = {
         {"name": "n1", "parameters": {"N_CH": 1}},
         {"name": "n8", "parameters": {"N_CH": 8}},
     ],
-    "timeout_s": 240,
+    "timeout_s": 900,
 }
 
 import ast
@@ -28,9 +28,10 @@ from model.ot_types import (CAP_FLUSH, CAP_HALTED, CAP_IDLE, CAP_PRETRIG,
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 N_CH = PARAMS.get("N_CH", 4)
-INPUTS = ("arm", "hit", "glb_cfg", "wr_idle", "ring_empty", "bus_err")
+INPUTS = ("arm", "hit", "glb_cfg", "wr_idle", "ring_empty", "bus_err", "inflight",
+          "push_capt", "stored", "stored_trig")
 OUTPUTS = ("ts", "trig", "state", "arm_start", "ts_clear", "glb_cfg", "store", "pretrig",
-           "drain", "flush", "busy")
+           "drain", "flush", "busy", "capture", "fire", "flush_capt", "done", "ring_base")
 # ts_clear_o: the arm cycle and TsSyncLatency = 2 cycles after it (spec 4.4).
 TS_CLEAR_CYCLES = 3
 STATE_NAMES = {CAP_IDLE: "IDLE", CAP_PRETRIG: "PRETRIG", CAP_TRIGGERED: "TRIGGERED",
@@ -63,7 +64,8 @@ class Bench:
         self.model = CtrlModel(N_CH)
         self.cycle = 0
         self.levels = {"arm": 0, "hit": 0, "glb_cfg": GlbCfg().pack(), "wr_idle": 1,
-                       "ring_empty": 1, "bus_err": 0}
+                       "ring_empty": 1, "bus_err": 0, "inflight": 0, "push_capt": 0,
+                       "stored": 0, "stored_trig": 0}
         self.last = None
 
     def drive(self):
@@ -101,7 +103,8 @@ class Bench:
                 f"{where}: {name}_o {actual[name]:#x}, expected {expected[name]:#x}"
         await FallingEdge(dut.clk_i)
         self.cycle += 1
-        self.levels["hit"] = 0
+        # hit and the buffer's stored flags are one-cycle inputs
+        self.levels.update(hit=0, stored=0, stored_trig=0)
         self.last = expected
         return expected
 
@@ -116,10 +119,14 @@ class Bench:
     async def reset_in_operation(self):
         dut = self.dut
         dut.rst_ni.value = 0
-        self.levels.update(arm=0, hit=0, wr_idle=1, ring_empty=1, bus_err=0)
+        self.levels.update(arm=0, hit=0, wr_idle=1, ring_empty=1, bus_err=0, inflight=0,
+                           push_capt=0, stored=0, stored_trig=0)
         self.drive()
         await Timer(2, unit="ns")
         assert read_int(dut.state_o) == CAP_IDLE and read_int(dut.trig_o) == 0
+        assert read_int(dut.done_o) == 0 and read_int(dut.fire_o) == 0
+        assert read_int(dut.capture_o) == 0 and read_int(dut.flush_capt_o) == 0
+        assert read_int(dut.ring_base_o) == 0
         assert read_int(dut.ts_o) == 0 and read_int(dut.busy_o) == 0
         assert read_int(dut.ts_clear_o) == 0 and read_int(dut.store_o) == 0
         assert read_int(dut.glb_cfg_o) == GlbCfg().pack()
@@ -385,9 +392,12 @@ async def states_flush_halt_busy(dut):
     await bench.start()
     glb = random_glb(rng)
     bench.levels["glb_cfg"] = glb.pack()
+    before = bench.last["glb_cfg"] if bench.last else GlbCfg().pack()
     out = await bench.tick(arm=1)
-    # The arm cycle itself already presents the new configuration.
-    assert out["arm_start"] == 1 and out["glb_cfg"] == glb.pack()
+    # The arm cycle passes only ring_base through; glb_cfg_o still shows the
+    # old copy (spec 8, 12).
+    assert out["arm_start"] == 1 and out["glb_cfg"] == before
+    assert out["ring_base"] == glb.ring_base
     await bench.tick(glb_cfg=random_glb(rng))
     # glb_cfg_i changes after the arm are not taken. store_o is low while
     # ts_clear_o lasts (spec 4.4, changed: it used to be the state alone).
@@ -747,3 +757,310 @@ async def random_against_model(dut):
     for needed in ("IDLE->PRETRIG", "PRETRIG->TRIGGERED", "PRETRIG->IDLE", "TRIGGERED->FLUSH",
                    "FLUSH->IDLE", "TRIGGERED->HALTED", "FLUSH->HALTED", "HALTED->PRETRIG"):
         assert needed in transitions, f"random stimulus never made {needed}"
+
+
+def capture_glb(rng, trig_count=0, post_count=0, trig_mode=TRIG_LEVEL):
+    glb = random_glb(rng, trig_mode)
+    glb.trig_count = trig_count
+    glb.post_count = post_count
+    return glb
+
+
+async def events(bench, count, rng, gap=(0, 3)):
+    """``count`` trigger events (random channel sets), idle cycles between."""
+    outs = []
+    for _ in range(count):
+        for _ in range(rng.randint(*gap)):
+            await bench.tick()
+        outs.append(await bench.tick(hit=rng.randrange(1, 1 << N_CH)))
+    return outs
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def nth_event(dut):
+    """trig_count 0, 1, 2, 3, 300 and 65535 (spec 5.3): the first n-1 events only count
+    down (no trig_o, no TRIGGERED, fire_o low), the n-th fires and every later one too;
+    fire_o is the flop gated by capture (low with arm_i low and outside PRETRIG and
+    TRIGGERED); several channels in one cycle are one event; hits in IDLE, HALTED or
+    with arm_i low are no events; an arm reloads the count from the pending copy.
+    Cover points: cp_trig_nth."""
+    rng = random.Random("capture-ctrl-nth-event")
+    bench = Bench(dut)
+    await bench.start()
+    for n, mode in ((0, TRIG_LEVEL), (1, TRIG_PULSE), (2, TRIG_PULSE), (3, TRIG_LEVEL),
+                    (300, TRIG_PULSE), (2, TRIG_LEVEL)):
+        # Hits before the arm are no events.
+        for _ in range(3):
+            await bench.tick(hit=rng.randrange(1, 1 << N_CH))
+        out = await bench.arm(capture_glb(rng, trig_count=n, trig_mode=mode))
+        assert out["fire"] == int(n <= 1), f"n={n}: fire_o after arm {out['fire']}"
+        before = max(n, 1) - 1
+        outs = await events(bench, before, rng)
+        for k, ev in enumerate(outs):
+            assert ev["event"] == 1 and ev["firing"] == 0, f"n={n}: event {k + 1} fired"
+        out = await bench.tick()
+        assert out["state"] == CAP_PRETRIG and out["trig"] == 0
+        assert out["fire"] == 1, f"n={n}: fire_o low before the n-th event"
+        # arm_i low for a cycle would end PRETRIG; instead check the capture gate
+        # in TRIGGERED below. The n-th event fires.
+        fired = await bench.tick(hit=rng.randrange(1, 1 << N_CH))
+        assert fired["firing"] == 1
+        out = await bench.tick()
+        assert out["trig"] == 1 and out["state"] == CAP_TRIGGERED
+        # Later events fire too (PULSE: one clock each).
+        for _ in range(3):
+            out = await bench.tick(hit=rng.randrange(1, 1 << N_CH))
+            assert out["firing"] == 1
+        out = await bench.tick()
+        assert out["trig"] == 1
+        # Disarm: fire_o and capture_o low in FLUSH; a hit there is no event.
+        out = await bench.tick(arm=0)
+        assert out["capture"] == 0 and out["fire"] == 0
+        out = await bench.tick(hit=1)
+        assert out["state"] == CAP_FLUSH and out["event"] == 0 and out["fire"] == 0
+        await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    dut._log.info("cover: cp_trig_nth (controller: 0, 1, 2, 3, 300)")
+    # Disarm before the n-th event: no trigger; the next arm starts the count again.
+    await bench.arm(capture_glb(rng, trig_count=4))
+    await events(bench, 3, rng)
+    out = await bench.tick(arm=0)
+    out = await bench.tick()
+    assert out["state"] == CAP_IDLE and out["trig"] == 0
+    await bench.arm(capture_glb(rng, trig_count=2))
+    ev = await events(bench, 1, rng)
+    assert ev[0]["firing"] == 0
+    ev = await events(bench, 1, rng)
+    assert ev[0]["firing"] == 1
+    await bench.tick(arm=0)
+    await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    # The largest count: 65534 events before the firing one.
+    await bench.arm(capture_glb(rng, trig_count=0xFFFF, trig_mode=TRIG_PULSE))
+    await events(bench, 0xFFFE, rng, gap=(0, 0))
+    out = await bench.tick()
+    assert out["fire"] == 1 and out["trig"] == 0
+    ev = await events(bench, 1, rng)
+    assert ev[0]["firing"] == 1
+    await bench.tick(arm=0)
+
+
+async def store(bench, trig=0, **levels):
+    """One cycle in which the buffer writes a record (stored_i)."""
+    return await bench.tick(stored=1, stored_trig=trig, **levels)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def post_count_stop(dut):
+    """post_count (spec 7.3): records stored before the trigger record do not count,
+    the trigger record itself does not, each later stored record does; on the
+    post_count-th the state goes to FLUSH with nothing taken (store_o and flush_capt_o
+    low), the flush ends without waiting for frames in flight and done_o sets with
+    FLUSH -> IDLE, holds with arm_i high, clears at the next arm; post_count 0: no
+    limit; stored_trig in PRETRIG is not the trigger record; a count completing in
+    FLUSH after a disarm ends on the count; a bus error after the stop halts with
+    done_o low. Cover points: cp_post_count_stop."""
+    rng = random.Random("capture-ctrl-post-count")
+    bench = Bench(dut)
+    await bench.start()
+    for post in (1, 2, 5, 40):
+        await bench.arm(capture_glb(rng, post_count=post))
+        # PRETRIG records, one even with its trigger bit (not possible from the
+        # channels, but the count must not start from it).
+        for k in range(4):
+            await store(bench, trig=int(k == 2))
+        await bench.tick(hit=one_hit(rng))
+        # Records of other channels between the event and the trigger record.
+        for _ in range(3):
+            out = await store(bench)
+            assert out["state"] == CAP_TRIGGERED and out["count_complete"] == 0
+        out = await store(bench, trig=1)
+        assert out["count_complete"] == 0, "the trigger record counted itself"
+        for k in range(post - 1):
+            for _ in range(rng.randint(0, 2)):
+                await bench.tick()
+            out = await store(bench, trig=rng.getrandbits(1))
+            assert out["count_complete"] == 0 and out["state"] == CAP_TRIGGERED, \
+                f"post {post}: count complete after {k + 1} records"
+        out = await store(bench, inflight=1, ring_empty=0)
+        assert out["count_complete"] == 1 and out["state"] == CAP_TRIGGERED
+        out = await bench.tick()
+        assert out["state"] == CAP_FLUSH and out["store"] == 0 and out["flush_capt"] == 0
+        assert out["done"] == 0 and out["capture"] == 0
+        # Frames in flight do not hold the flush after the count.
+        for _ in range(3):
+            out = await bench.tick(push_capt=1)
+            assert out["state"] == CAP_FLUSH
+        out = await bench.tick(ring_empty=1)
+        assert out["state"] == CAP_FLUSH and out["done"] == 0
+        out = await bench.tick(inflight=0, push_capt=0)
+        assert out["state"] == CAP_IDLE and out["done"] == 1, "done_o after the flush"
+        # arm_i still high: no new capture, done_o holds.
+        for _ in range(10):
+            out = await bench.tick(hit=one_hit(rng))
+            assert out["state"] == CAP_IDLE and out["done"] == 1 and out["event"] == 0
+        out = await bench.tick(arm=0)
+        assert out["done"] == 1
+        out = await bench.tick(arm=1)
+        assert out["arm_start"] == 1 and out["done"] == 1
+        out = await bench.tick()
+        assert out["done"] == 0, "done_o not cleared by the arm"
+        await bench.tick(arm=0)
+        await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    dut._log.info("cover: cp_post_count_stop (controller, 1, 2, 5, 40)")
+    # post_count 0: no limit.
+    await bench.arm(capture_glb(rng, post_count=0))
+    await bench.tick(hit=one_hit(rng))
+    await store(bench, trig=1)
+    for _ in range(300):
+        out = await store(bench)
+        assert out["state"] == CAP_TRIGGERED and out["count_complete"] == 0
+    await bench.tick(arm=0)
+    out = await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    assert out["done"] == 0
+    # Count completing in FLUSH after a disarm: done_o at the flush end.
+    await bench.arm(capture_glb(rng, post_count=3))
+    await bench.tick(hit=one_hit(rng))
+    await store(bench, trig=1)
+    await store(bench)
+    out = await bench.tick(arm=0, push_capt=1, ring_empty=0)
+    out = await store(bench)
+    assert out["state"] == CAP_FLUSH and out["flush_capt"] == 1 and out["count_complete"] == 0
+    out = await store(bench)
+    assert out["count_complete"] == 1 and out["flush_capt"] == 1
+    out = await bench.tick()
+    assert out["state"] == CAP_FLUSH and out["flush_capt"] == 0 and out["stop"] == 1
+    out = await bench.tick(ring_empty=1)
+    assert out["state"] == CAP_FLUSH
+    out = await bench.tick(push_capt=0)
+    assert out["state"] == CAP_IDLE and out["done"] == 1
+    # A bus error after the stop: HALTED, done_o never.
+    await bench.tick(arm=1)
+    await bench.tick()
+    out = await bench.tick(hit=one_hit(rng))
+    await store(bench, trig=1)
+    out = await store(bench, ring_empty=0, wr_idle=0)
+    assert out["count_complete"] == 0
+    await store(bench)
+    await store(bench)
+    glb_post = GlbCfg.unpack(bench.last["glb_cfg"]).post_count
+    assert glb_post == 3
+    out = await bench.tick()
+    assert out["state"] == CAP_FLUSH and out["stop"] == 1
+    await bench.tick(bus_err=1)
+    out = await bench.tick(ring_empty=1, wr_idle=1)
+    assert out["state"] == CAP_HALTED and out["done"] == 0
+    for _ in range(5):
+        out = await bench.tick()
+        assert out["done"] == 0
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def flush_waits_in_flight(dut):
+    """After a disarm FLUSH takes captured pushes (flush_capt_o) and does not end while
+    a channel reports inflight or the packer push_capt, even with the buffer empty and
+    the writer idle; it ends in the first cycle with all of them clear; without a ring
+    it ends on the writer alone. Disarm from PRETRIG goes to IDLE at once whatever is
+    in flight. Cover points: cp_flush_waits_in_flight."""
+    rng = random.Random("capture-ctrl-flush-in-flight")
+    bench = Bench(dut)
+    await bench.start()
+    for which in ("inflight", "push_capt", "both"):
+        await bench.arm(capture_glb(rng))
+        await bench.tick(hit=one_hit(rng))
+        out = await bench.tick(arm=0)
+        assert out["state"] == CAP_TRIGGERED and out["capture"] == 0
+        hold = {"inflight": rng.randrange(1, 1 << N_CH)} if which != "push_capt" else {}
+        if which != "inflight":
+            hold["push_capt"] = 1
+        out = await bench.tick(**hold)
+        for _ in range(rng.randint(3, 8)):
+            out = await bench.tick()
+            assert out["state"] == CAP_FLUSH and out["flush_capt"] == 1 and out["store"] == 0
+        if which == "both":
+            out = await bench.tick(inflight=0)
+            assert out["state"] == CAP_FLUSH
+            out = await bench.tick()
+            assert out["state"] == CAP_FLUSH, "flush ended with push_capt high"
+        out = await bench.tick(inflight=0, push_capt=0)
+        assert out["state"] == CAP_FLUSH
+        out = await bench.tick()
+        assert out["state"] == CAP_IDLE and out["done"] == 0
+    dut._log.info("cover: cp_flush_waits_in_flight (controller)")
+    # No ring: the flush ends on the writer alone.
+    await bench.arm(capture_glb(rng))
+    bench.model.glb.ring_size  # the latched copy is checked through glb_cfg_o
+    glb = random_glb(rng, ring_size=rng.randrange(8))
+    await bench.tick(arm=0)
+    await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    await bench.arm(glb)
+    await bench.tick(hit=one_hit(rng))
+    await bench.tick(arm=0, inflight=1, push_capt=1, wr_idle=0, ring_empty=0)
+    out = await bench.tick()
+    assert out["state"] == CAP_FLUSH
+    out = await bench.tick(wr_idle=1)
+    out = await bench.tick()
+    assert out["state"] == CAP_IDLE
+    # PRETRIG: a disarm goes to IDLE whatever is in flight.
+    await bench.tick(inflight=0, push_capt=0)
+    await bench.arm(capture_glb(rng))
+    await bench.tick(inflight=1, push_capt=1)
+    await bench.tick(arm=0)
+    out = await bench.tick()
+    assert out["state"] == CAP_IDLE
+    await bench.tick(inflight=0, push_capt=0)
+
+
+class CaptureEnvironment(RandomEnvironment):
+    """As RandomEnvironment, plus the channels' inflight, the packer's push_capt, the
+    buffer's stored/stored_trig and configurations with trig_count and post_count."""
+
+    def next_inputs(self):
+        rng, levels = self.rng, self.bench.levels
+        changes = super().next_inputs()
+        if "glb_cfg" in changes:
+            glb = GlbCfg.unpack(changes["glb_cfg"])
+            glb.trig_count = rng.choice([0, 1, 2, 3, 5])
+            glb.post_count = rng.choice([0, 1, 2, 4, 9])
+            changes["glb_cfg"] = glb.pack()
+        if rng.random() < 0.1:
+            changes["inflight"] = rng.getrandbits(N_CH) if rng.random() < 0.4 else 0
+        if rng.random() < 0.2:
+            changes["push_capt"] = int(rng.random() < 0.3)
+        # The buffer writes only what it takes: with store_o, or with
+        # flush_capt_o and push_capt (spec 7.1).
+        arm = changes.get("arm", levels["arm"])
+        comb = self.bench.model.comb(arm, changes.get("wr_idle", levels["wr_idle"]))
+        push_capt = changes.get("push_capt", levels["push_capt"])
+        if rng.random() < 0.15 and (comb["store"] or (comb["flush_capt"] and push_capt)):
+            changes["stored"] = 1
+            changes["stored_trig"] = int(rng.random() < 0.3)
+        return changes
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def random_capture_end(dut):
+    """Random arm, hits, writer and ring levels, frames in flight, stored records and
+    configurations with trig_count and post_count, cycle by cycle against CtrlModel,
+    with resets in operation. Cover points: cp_trig_nth, cp_post_count_stop,
+    cp_flush_waits_in_flight, cp_reset_in_operation."""
+    rng = random.Random("capture-ctrl-random-capture-end")
+    bench = Bench(dut)
+    await bench.start()
+    env = CaptureEnvironment(bench, rng)
+    seen = {"done": 0, "stop_in_flush": 0, "held_by_flight": 0, "late_fire": 0}
+    for cycle in range(60000):
+        if cycle in (25000, 45000):
+            await bench.reset_in_operation()
+            env.clear_bus_err = False
+        changes = env.next_inputs()
+        done_before = bench.last["done"] if bench.last else 0
+        out = await bench.tick(**changes)
+        lv = bench.levels
+        seen["done"] += int(out["done"] and not done_before)
+        seen["stop_in_flush"] += int(out["state"] == CAP_FLUSH and out["count_complete"])
+        seen["held_by_flight"] += int(out["state"] == CAP_FLUSH and out["flush_capt"]
+                                      and bench.model.state == CAP_FLUSH and lv["ring_empty"]
+                                      and lv["wr_idle"])
+        seen["late_fire"] += int(out["firing"] and GlbCfg.unpack(out["glb_cfg"]).trig_count > 1)
+    dut._log.info("random capture end: %s", seen)
+    assert all(seen.values()), f"random stimulus missed a case: {seen}"
+    dut._log.info("cover: cp_trig_nth, cp_post_count_stop, cp_flush_waits_in_flight (random)")

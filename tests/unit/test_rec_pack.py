@@ -1,6 +1,7 @@
 """Unit test of ot_rec_pack against PackModel (spec 4.4, 6.1, 6.2, 12): round
 robin, one grant per cycle, service within N_CH cycles, record fields and the
-timestamp correction, push one cycle after the grant, random traffic."""
+timestamp correction, push one cycle after the grant, push_capt with the push
+(and never in the record), random traffic."""
 BUILD = {
     "toplevel": "ot_rec_pack",
     "sources": ["rtl/ot_pkg.sv", "rtl/ot_rec_pack.sv"],
@@ -45,7 +46,8 @@ def pack_frames(frames):
 def random_frame(rng):
     return Frame(ts=rng.getrandbits(TS_W), data=rng.getrandbits(9),
                  parity_err=rng.getrandbits(1), framing_err=rng.getrandbits(1),
-                 brk=rng.getrandbits(1), trigger=rng.getrandbits(1), gap=rng.getrandbits(1))
+                 brk=rng.getrandbits(1), trigger=rng.getrandbits(1), gap=rng.getrandbits(1),
+                 capt=rng.getrandbits(1))
 
 
 class Bench:
@@ -85,6 +87,9 @@ class Bench:
         assert ready == expected["frame_ready"], \
             f"{where}: frame_ready_o {ready:#x}, expected {expected['frame_ready']:#x}"
         assert push == expected["push"], f"{where}: push_o {push}, expected {expected['push']}"
+        push_capt = read_int(dut.push_capt_o)
+        assert push_capt == expected["push_capt"], \
+            f"{where}: push_capt_o {push_capt}, expected {expected['push_capt']}"
         if push:
             record = read_int(dut.push_rec_o)
             assert record == expected["push_rec"], (
@@ -190,7 +195,8 @@ async def record_fields_and_timestamp(dut):
     await bench.start()
     cases = [Frame(ts=0, data=0x1FF, parity_err=1), Frame(ts=1, framing_err=1),
              Frame(ts=2, brk=1), Frame(ts=3, trigger=1, data=0x155),
-             Frame(ts=TS_TOP, gap=1, data=0x0AA), Frame(ts=1 << 39, data=1)]
+             Frame(ts=TS_TOP, gap=1, data=0x0AA), Frame(ts=1 << 39, data=1),
+             Frame(ts=77, data=0x1FF, capt=1, trigger=1), Frame(ts=78, capt=1)]
     for channel in range(N_CH):
         for case in cases:
             frames = [Frame() for _ in range(N_CH)]

@@ -1,6 +1,7 @@
 """Unit test of ot_rec_ring against RingModel (spec 7.1, 8, 12, 13): retention,
 pointer wrap at the trigger instant, full-buffer drop and lost_count, discard,
-registered read, commit, clear, reset in operation, random traffic."""
+registered read, commit, clear, the FLUSH rule for captured frames, the
+stored/stored_trig flags, reset in operation, random traffic."""
 BUILD = {
     "toplevel": "ot_rec_ring",
     "sources": ["rtl/ot_pkg.sv", "rtl/ot_ram_1r1w.sv", "rtl/ot_rec_ring.sv"],
@@ -27,8 +28,8 @@ PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 PRE_DEPTH = PARAMS.get("PRE_DEPTH", 32)
 DEPTH = 2 * PRE_DEPTH
 INPUTS = ("clear", "store", "pretrig", "pre_depth", "push", "push_rec", "rd_en",
-          "commit", "commit_len")
-OUTPUTS = ("avail", "held", "empty", "ovf")
+          "commit", "commit_len", "push_capt", "flush_capt")
+OUTPUTS = ("avail", "held", "empty", "ovf", "stored", "stored_trig")
 # Records as the packer makes them: lost, lost_count and reserved bits 0.
 PACKER_BITS = (1 << 56) - 1 | (1 << 57)
 
@@ -293,23 +294,31 @@ class WriterEmulation:
         post_cycles = rng.randrange(0, 6 * DEPTH)
         halted = rng.random() < 0.2
         logged = False
+        # After a disarm, captured frames still arrive for a while (flush_capt_i);
+        # after the count (or a halt) nothing is taken.
+        flush_capt_cycles = 0 if halted or rng.random() < 0.3 else rng.randrange(0, DEPTH)
+        capt_prob = rng.choice([0.0, 0.5, 1.0])
         for cycle in range(post_cycles + 4 * DEPTH):
             storing = cycle < post_cycles
             if not storing and halted:
-                await bench.tick(push=int(rng.random() < push_prob), push_rec=bench.record())
+                await bench.tick(push=int(rng.random() < push_prob), push_rec=bench.record(),
+                                 push_capt=int(rng.random() < capt_prob))
                 continue
+            flush_capt = int(not storing and cycle < post_cycles + flush_capt_cycles)
             model = bench.model
             rd_en = int(model.avail_raw() > 0 and rng.random() < read_prob)
             uncommitted = (model.rp - model.cp) % model.ptr_mod
             commit = int(uncommitted > 0 and rng.random() < 0.3)
             commit_len = rng.randint(1, uncommitted) if commit else 0
-            await bench.tick(store=int(storing), push=int(rng.random() < push_prob),
+            push = int(rng.random() < push_prob)
+            await bench.tick(store=int(storing), push=push,
                              push_rec=bench.record(), rd_en=rd_en, commit=commit,
-                             commit_len=commit_len)
+                             commit_len=commit_len, flush_capt=flush_capt,
+                             push_capt=push & int(rng.random() < capt_prob))
             if model.ovf and storing and not logged:
                 bench.dut._log.info("cover: cp_ring_full_drop (random capture %s)", label)
                 logged = True
-            if not storing and model.held() == 0:
+            if not storing and not flush_capt and model.held() == 0:
                 break
         for _ in range(rng.randrange(0, 5)):
             await bench.tick(push=int(rng.random() < push_prob), push_rec=bench.record())
@@ -344,3 +353,61 @@ async def random_against_model(dut):
             bench.model.reset()
             dut.rst_ni.value = 1
     dut._log.info("random: %d cycles, %d records read back", bench.cycle, len(bench.read_back))
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def flush_capt_rule(dut):
+    """FLUSH after a disarm (spec 7.1): with flush_capt_i a push with push_capt_i is
+    taken as in TRIGGERED (written, or dropped with a full buffer, lost on the next
+    one taken), one without it is discarded; without flush_capt_i (FLUSH after the
+    count, IDLE, HALTED) nothing is taken; push_capt_i never matters with store_i.
+    stored_o and stored_trig_o say what was written in each cycle.
+    Cover points: cp_ring_flush_capt."""
+    bench = Bench(dut, random.Random("rec-ring-flush-capt"))
+    await bench.start()
+    await bench.arm(1)
+    await pretrig_fill(bench, 4)
+    out = await bench.tick(store=1, push=1, push_rec=bench.record() | 1 << 55, push_capt=0)
+    assert out["stored"] == 1 and out["stored_trig"] == 1
+    held = bench.model.held()
+    drops = 0
+    # FLUSH after a disarm.
+    for capt, trig in ((1, 0), (0, 1), (1, 1), (0, 0)):
+        rec = bench.record() & ~(1 << 55) | trig << 55
+        written = capt and held < DEPTH
+        out = await bench.tick(flush_capt=1, push=1, push_rec=rec, push_capt=capt)
+        assert out["stored"] == written and out["stored_trig"] == (written & trig)
+        held += written
+        drops += capt and not written
+        assert bench.model.held() == held
+    # flush_capt_i without a push, and push_capt_i without flush_capt_i or store_i.
+    out = await bench.tick(flush_capt=1, push_capt=1)
+    assert out["stored"] == 0
+    for _ in range(3):
+        out = await bench.tick(push=1, push_rec=bench.record(), push_capt=1)
+        assert out["stored"] == 0
+    assert bench.model.held() == held
+    # Full buffer in FLUSH: captured pushes drop, the next captured one carries lost.
+    while bench.model.held() < DEPTH:
+        await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=1)
+        drops = 0
+    for _ in range(3):
+        out = await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=1)
+        assert out["stored"] == 0 and bench.model.ovf == 1
+    for _ in range(2):
+        await bench.tick(rd_en=1)
+    await bench.tick(commit=1, commit_len=2)
+    # A push without capt in FLUSH does not take the lost mark.
+    await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=0)
+    out = await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=1)
+    assert out["stored"] == 1
+    bench.read_back = []
+    await bench.drain_all()
+    last = Record.unpack(bench.read_back[-1])
+    assert last.lost == 1 and last.lost_count == min(drops + 3, 7), last
+    dut._log.info("cover: cp_ring_flush_capt")
+    # PRETRIG with pre_depth 0 writes nothing: stored_o stays low.
+    await bench.arm(0)
+    for _ in range(4):
+        out = await bench.tick(store=1, pretrig=1, push=1, push_rec=bench.record() | 1 << 55)
+        assert out["stored"] == 0 and out["stored_trig"] == 0
