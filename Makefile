@@ -9,7 +9,7 @@ LINT_TOPS := $(filter-out ot_pkg,$(basename $(notdir $(RTL_SRC))))
 JOBS     ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab synth pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format test elab formal coverage mutants mutants-draw synth pnr clean
 
 all: lint test elab
 
@@ -29,6 +29,39 @@ lint-format:
 
 test:
 	python3 tests/run.py -j $(JOBS)
+
+# Coverage: the test suite with line and cover-point coverage, merged (tests/cover).
+coverage:
+	python3 tests/cover/coverage.py -j $(JOBS)
+
+# Mutation testing on copies of the repository (tests/mutants); the draw
+# rewrites the table from its seed on the RTL as it stands.
+mutants:
+	python3 tests/mutants/mutants.py run -j $(JOBS)
+
+mutants-draw:
+	python3 tests/mutants/mutants.py draw
+
+# Formal proofs: every task of every formal/*.sby (SymbiYosys), one line per
+# property; fails on a failed, undecided, timed-out or errored task.
+FORMAL_DIR ?= build/formal
+FORMAL_SBY := $(notdir $(wildcard formal/*.sby))
+
+formal:
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no formal/*.sby"; exit 1; }
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(FORMAL_DIR); out=$(abspath $(FORMAL_DIR)); fail=0; \
+	for sby in $(FORMAL_SBY); do \
+	  unit=$${sby%.sby}; start=$$(date +%s); \
+	  (cd formal && sby -f -j $(JOBS) --prefix $$out/$$unit $$sby) >$$out/$$unit.log 2>&1 \
+	    || { echo "formal: $$unit: sby failed, see $$out/$$unit.log"; fail=1; }; \
+	  (cd formal && sby --prefix $$out/$$unit $$sby --statusfmt csv) >$$out/$$unit.csv 2>&1 || fail=1; \
+	  awk -F, -v unit=$$unit 'NR > 1 { sub(/^[^.]*\./, "", $$5); \
+	      printf "formal: %-16s %-15s %-26s %-6s %6.1f s\n", unit, $$2, $$5, $$8, $$1; \
+	      if ($$8 != "PASS") bad = 1 } END { if (NR < 2 || bad) exit 1 }' $$out/$$unit.csv \
+	    || { echo "formal: $$unit: a property is not proved or not reported"; fail=1; }; \
+	  echo "formal: $$unit: $$(( $$(date +%s) - start )) s"; \
+	done; exit $$fail
 
 elab:
 	mkdir -p build

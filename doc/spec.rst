@@ -729,6 +729,111 @@ reset in operation             every unit returns to its reset state         all
 * After a slave error the master stops at a burst boundary.
 * Memory below ``wr_ptr_o`` holds only acknowledged records.
 
+10.1 Formal properties
+----------------------
+
+``make formal`` proves the properties below with SymbiYosys on one wrapper
+per unit (``formal/fv_<unit>.sv``, tasks in ``formal/<unit>.sby``), reading
+the RTL with ``read_slang``. Every proof is unbounded, so no depth needs a
+further argument: **PDR** (``abc pdr``) finds an inductive invariant itself;
+**k-ind. k** (``smtbmc`` with bitwuzla) checks k steps from reset and an
+induction step over k steps, with the lemmas named in the row proved in the
+same task. Every trace starts in reset; reset may come again at any time. The
+wrappers' ``assume`` statements are the neighbours' and the AXI slave's
+obligations, each commented in the wrapper: the controller arms only with the
+writer idle and latches the global fields at the arm; the buffer count falls
+only by the writer's reads or an arm; the slave answers a burst only after
+its AW and last-W handshakes; the writer frees only entries it has read; no
+bus error reaches the controller in PRETRIG. Each property is also a
+concurrent assertion in the RTL (last column), checked in every simulation of
+``make test``. A cover task per unit shows the proved situations are reached
+(two bursts open, a 4 KB split, an error with a burst open, a full ring, a
+two-sample pulse, an adoption, a halt and a re-arm), so no proof is vacuous.
+
+Parameters: writer BURST_LEN 4, MAX_OUTSTANDING 2, PTR_W 4; ring PRE_DEPTH 4
+and 32 (the default); channel OVERSAMPLE 8, ACC_W 16; controller N_CH 2.
+The proofs hold for these values only. They are taken as representative
+because the logic under proof has no branch on a parameter value: parameters
+set only widths and compare constants (the 4 KB and ring-end limits are
+32-bit arithmetic at any BURST_LEN; the ring pointers are the same for every
+power of two, proved at 4 and 32; the channel's adoption does not depend on
+the oversampling or accumulator width; hits are ORed over N_CH).
+MAX_OUTSTANDING 1 is not proved. The writer
+at its default parameters is not part of ``make formal``: PDR had not
+finished after five minutes there. In the ring rows, PDR is the proof at
+PRE_DEPTH 4 and k-ind. 3 the one at 32.
+
+============================= ============== ============= ==================================================
+property                      unit           proof         meaning; RTL assertion
+============================= ============== ============= ==================================================
+``p_aw_stable``               writer         PDR           AW valid and payload held while stalled;
+                                                           ``a_aw_stable``
+``p_w_stable``                writer         PDR           W valid and payload held while stalled;
+                                                           ``a_w_stable``
+``p_w_last_exact``            writer         PDR           WLAST on exactly the last beat of each burst;
+                                                           ``a_w_last_exact``
+``p_w_has_burst``             writer         PDR           no W beat before its burst's AW; ``a_w_after_aw``
+``p_aw_len_max``              writer         PDR           at most BURST_LEN beats; ``a_aw_len_max``
+``p_aw_no_4k_cross``          writer         PDR           no burst across a 4 KB boundary;
+                                                           ``a_aw_no_4k_cross``
+``p_aw_in_ring``              writer         k-ind. 4      no burst across the ring end (lemmas ``h_*``);
+                                                           ``a_aw_in_ring``
+``p_no_aw_after_err``         writer         PDR           no new AW after a slave error until the next arm;
+                                                           ``a_no_aw_after_err``
+``p_open_max``                writer         PDR           at most MAX_OUTSTANDING bursts presented and
+                                                           unanswered; ``a_open_bursts_max``
+``p_out_cnt_max``             writer         PDR           the same for the internal count; ``a_out_cnt_max``
+``p_rd_en_avail``             writer         PDR           buffer reads only while entries are available;
+                                                           ``a_rd_en_avail``
+``p_start_idle``              writer         PDR           an arm finds nothing left to read or send;
+                                                           ``a_start_idle``
+``p_wr_ptr_frozen``           writer         PDR           ``wr_ptr_o`` frozen after a slave error;
+                                                           ``a_wr_ptr_frozen``
+``p_no_write_when_full``      ring           PDR, k-ind. 3 no write when full; ``a_no_write_when_full``
+``p_held_le_depth``           ring           PDR, k-ind. 3 at most 2 x PRE_DEPTH held; ``a_held_le_depth``
+``p_rd_only_avail``           ring           PDR, k-ind. 3 the RAM is read only at a written, unread entry,
+                                                           never before the trigger; ``a_ram_read_avail``
+``p_avail_le_held``           ring           PDR, k-ind. 3 rp between cp and wp; ``a_avail_le_held``
+``p_pretrig_nothing_read``    ring           PDR, k-ind. 3 nothing read before the trigger;
+                                                           ``a_pretrig_nothing_read``
+``p_pretrig_retention``       ring           PDR, k-ind. 3 at most pre_depth held while storing before the
+                                                           trigger (lemma ``h_pretrig_held_le_depth``: also
+                                                           while not storing); ``a_pretrig_retention``
+``p_pretrig_keeps_newest``    ring           PDR, k-ind. 3 before the trigger every push kept (pre_depth not
+                                                           0), the oldest discarded exactly at pre_depth;
+                                                           ``a_pretrig_keeps_newest``
+``p_halt_on_bus_err``         controller     PDR           a bus error while capturing or flushing halts;
+                                                           ``a_halt_on_bus_err``
+``p_arm_only_idle``           controller     PDR           an arm only with ``arm_i`` high, the writer idle,
+                                                           in IDLE or HALTED; ``a_arm_only_idle``
+``p_state_legal``             controller     PDR           named states only; ``a_state_legal``
+``p_halt_drops_arm``          controller     PDR           an arm pending at a halt is dropped;
+                                                           ``a_halt_drops_arm``
+``p_trig_after_event``        controller     PDR           ``trig_o`` the cycle after each trigger event;
+                                                           ``a_trig_after_event``
+``p_active_change_at_idle``   channel        PDR           the active configuration changes only after a
+                                                           cycle at an idle point (HUNT, BREAK_WAIT,
+                                                           LINE_WAIT); ``a_active_change_at_idle`` with
+                                                           ``a_idle_at_idle_point``
+``p_active_held``             channel        PDR           it changes only on an adoption; ``a_active_held``
+``p_adopt_at_idle``           channel        PDR           an adoption needs the pending flag and the idle
+                                                           flag; ``a_adopt_at_idle``
+``p_idle_flag_at_idle_point`` channel        PDR           the receiver's idle flag only at an idle point;
+                                                           ``a_idle_at_idle_point`` (``ot_uart_rx``)
+``p_pulse_no_flip``           glitch filter  PDR           from a saturated count, a pulse of at most two
+                                                           tick samples never flips the output;
+                                                           ``a_flip_needs_three``
+``p_flip_needs_three``        glitch filter  PDR           a flip comes on the third tick sample against the
+                                                           output level at the earliest;
+                                                           ``a_flip_needs_three``
+============================= ============== ============= ==================================================
+
+The glitch-filter wrapper constrains its input to one pulse against the
+saturated level, sampled on at most two ticks, then the level for good; the
+RTL assertion is the design-side form (a flip comes on the third tick sample
+against the output level since the count last saturated at it, at the
+earliest), which the wrapper proves as well.
+
 11. Targets and how they are measured
 =====================================
 
@@ -857,6 +962,14 @@ cocotbext-uart's UartSource on the lines, cocotbext-axi's AxiRam as memory
 (random ready stalls, injected error responses), and sigrok-cli's UART decoder
 as an independent check of the line dump against memory. Every random test
 has a fixed, named seed. Builds use random initial state and assertions on.
+
+Each cover point below is observed from the design's own signals: by the SV
+``cover property`` (or covergroup bin set) of the same name in
+``tests/cover/<unit>_cover.sv``, bound into the unit in coverage builds,
+every bin of which must be hit; or, for a measured figure (``cp_tick_drift``,
+``cp_rx_rate_minus2``, ``cp_rx_rate_plus2``, ``cp_trig_latency``), by the
+test check named in ``tests/cover/measured.txt``. ``make coverage`` reads the
+hits from the merged coverage data and fails on a point not hit.
 
 ============================ =========================================================
 cover point                  meaning

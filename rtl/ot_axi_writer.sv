@@ -639,6 +639,18 @@ module ot_axi_writer
   `OT_ASSERT(a_bus_err_sticky, ($past(bus_err_q) && !$past(start_i)) |-> bus_err_q)
   // An arm only restarts an idle writer with an empty pipeline.
   `OT_ASSERT(a_start_idle, start_i |-> (idle_o && (unread_q == '0) && !req_q.w_valid))
+  // Bursts presented on AW and not yet answered on B, counted at the ports.
+  logic [OutCntW:0] sva_open_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_open_q <= '0;
+    end else begin
+      sva_open_q <= sva_open_q + (OutCntW + 1)'(sva_aw_new) - (OutCntW + 1)'(b_fire);
+    end
+  end
+  `OT_ASSERT(a_open_bursts_max, sva_open_q <= (OutCntW + 1)'(MAX_OUTSTANDING))
+  // A W beat is presented only after its burst's AW was presented.
+  `OT_ASSERT(a_w_after_aw, req_q.w_valid |-> (sva_cnt_q != '0))
 `endif
 
 endmodule

@@ -174,6 +174,8 @@ module ot_channel
   `OT_ASSERT(a_active_parity, active_cfg_q.parity != ParityCodeUnused)
   `OT_ASSERT(a_active_pat_len, active_cfg_q.pat_len <= PatLenHigh)
   `OT_ASSERT(a_hit_only_with_strobe, hit_o |-> rx_strobe)
+  // The active copy changes only after a cycle in which the receiver was idle.
+  `OT_ASSERT(a_active_change_at_idle, active_cfg_q != $past(active_cfg_q) |-> $past(rx_idle))
 `endif
 
 endmodule

@@ -62,6 +62,22 @@ module ot_glitch_filter (
   `OT_ASSERT(a_hold_off_tick, !tick_i |=> $stable(cnt_q) && $stable(line_q))
   // The output only changes together with a step into saturation.
   `OT_ASSERT(a_flip_at_saturation, line_d != line_q |=> cnt_q == CntMax || cnt_q == CntMin)
+  // Tick samples against the output level since the count last saturated at
+  // that level: a flip comes on the third such sample at the earliest, so a
+  // pulse sampled at most twice from saturation never flips the output.
+  logic [1:0] sva_against_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_against_q <= '0;
+    end else if (tick_i) begin
+      if (cnt_d == (line_d ? CntMax : CntMin)) begin
+        sva_against_q <= '0;
+      end else if ((line_i != line_q) && (sva_against_q != 2'd3)) begin
+        sva_against_q <= sva_against_q + 2'd1;
+      end
+    end
+  end
+  `OT_ASSERT(a_flip_needs_three, line_d != line_q |-> sva_against_q >= 2'd2)
 `endif
 
 endmodule

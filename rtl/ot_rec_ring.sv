@@ -188,6 +188,15 @@ module ot_rec_ring
   `OT_ASSERT(a_lost_with_count, wr_rec.lost == (wr_rec.lost_count != '0))
   // Before the trigger the ring never holds more than the retention depth.
   `OT_ASSERT(a_pretrig_retention, (pretrig_i && store_i) |-> (held <= pre_depth))
+  // The RAM is read only at a written, unread entry, never before the trigger.
+  `OT_ASSERT(a_ram_read_avail, rd_fire |-> (!pretrig_i && (fifo_avail != '0)))
+  // Before the trigger every push is kept (pre_depth not 0), and the oldest
+  // is discarded exactly when the ring already holds pre_depth records.
+  logic sva_pretrig_push;
+  logic sva_keeps_newest;
+  assign sva_pretrig_push = push_i && store_i && pretrig_i;
+  assign sva_keeps_newest = (wr_en == pre_keep) && (discard_oldest == (pre_keep && (held == pre_depth)));
+  `OT_ASSERT(a_pretrig_keeps_newest, sva_pretrig_push |-> sva_keeps_newest)
 `endif
 
 endmodule

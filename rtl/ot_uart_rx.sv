@@ -447,6 +447,8 @@ module ot_uart_rx
   logic frame_waits;
   assign frame_waits = frame_valid_q && !frame_ready_i && !done_o && !ts_clear_i;
   `OT_ASSERT(a_frame_held, frame_waits |=> frame_valid_q && $stable(frame_q))
+  // The idle flag is raised only at an idle point: no frame in progress.
+  `OT_ASSERT(a_idle_at_idle_point, idle_o |-> state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})
 `endif
 
 endmodule

@@ -4,6 +4,9 @@
 Each tests/unit/test_*.py and tests/top/test_*.py starts with a literal
 ``BUILD = {...}`` dict: toplevel, sources (paths or .f lists), and optionally
 parameters, defines, variants ([{"name", "parameters"}]) and timeout_s.
+With --coverage every build also gets Verilator line and user coverage, the
+cover-point bind modules tests/cover/<unit>_cover.sv of the units it contains,
+and writes coverage.dat in its build folder.
 """
 import argparse
 import ast
@@ -23,6 +26,17 @@ BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "tes
 # Random initial state in every flop and X-assignment; assertions on.
 VERILATOR_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
+COVER_DIR = ROOT / "tests" / "cover"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Coverage builds and runs are slower: their wall-clock limits are scaled,
+# and OT_TIMEOUT_FACTOR scales them further on a loaded machine.
+COVERAGE_TIMEOUT_FACTOR = 4
+TIMEOUT_FACTOR = float(os.environ.get("OT_TIMEOUT_FACTOR", "1"))
+
+
+def coverage_on():
+    """Set by --coverage and inherited by the per-test child processes."""
+    return os.environ.get("OT_COVERAGE") == "1"
 
 
 def read_build(path):
@@ -71,19 +85,29 @@ def run_one(path_str, variant_name):
     params.update(variant.get("parameters", {}))
     build_dir = BUILD_ROOT / f"{path.stem}.{variant_name}"
     seed = zlib.crc32(f"{path.stem}:{variant_name}".encode()) & 0x7FFFFFFF
+    sources = expand_sources(build["sources"])
+    build_args = VERILATOR_ARGS + build.get("build_args", [])
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if coverage_on():
+        # Each unit's cover module is bound into it wherever the unit is built.
+        units = {pathlib.Path(src).stem for src in sources}
+        sources += [str(cover) for cover in sorted(COVER_DIR.glob("*_cover.sv"))
+                    if cover.stem[:-len("_cover")] in units]
+        build_args += COVERAGE_ARGS
+        plusargs.append(f"+verilator+coverage+file+{build_dir / 'coverage.dat'}")
     runner = get_runner("verilator")
-    runner.build(sources=expand_sources(build["sources"]),
+    runner.build(sources=sources,
                  hdl_toplevel=build["toplevel"], parameters=params,
                  defines=build.get("defines", {}),
                  includes=[str(ROOT / "rtl"), str(ROOT / "tests" / "common")],
-                 build_args=VERILATOR_ARGS + build.get("build_args", []),
+                 build_args=build_args,
                  build_dir=build_dir, always=True,
                  log_file=build_dir / "build.log")
     pythonpath = os.pathsep.join([str(ROOT / "tests"), str(path.parent),
                                   os.environ.get("PYTHONPATH", "")])
     runner.test(test_module=path.stem, hdl_toplevel=build["toplevel"],
                 test_dir=path.parent, build_dir=build_dir, seed=seed,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                plusargs=plusargs,
                 extra_env={"PYTHONPATH": pythonpath,
                            "OT_TEST_VARIANT": variant_name,
                            "OT_TEST_PARAMS": repr(params)},
@@ -96,9 +120,12 @@ def launch(job):
     build_dir = BUILD_ROOT / f"{path.stem}.{variant}"
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.xml"
-    if results.exists():
-        results.unlink()
-    timeout = read_build(path).get("timeout_s", 600)
+    for stale in (results, build_dir / "coverage.dat"):
+        if stale.exists():
+            stale.unlink()
+    timeout = read_build(path).get("timeout_s", 600) * TIMEOUT_FACTOR
+    if coverage_on():
+        timeout *= COVERAGE_TIMEOUT_FACTOR
     with open(build_dir / "run.log", "w") as log:
         try:
             proc = subprocess.run([sys.executable, __file__, "--one", str(path), variant],
@@ -131,8 +158,12 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("filters", nargs="*", help="substrings of test names")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and cover-point coverage (coverage.dat per test)")
     parser.add_argument("--one", nargs=2, help=argparse.SUPPRESS)
     args = parser.parse_args()
+    if args.coverage:
+        os.environ["OT_COVERAGE"] = "1"
     if args.one:
         run_one(*args.one)
         return 0

@@ -1,0 +1,25 @@
+# ot_glitch_filter: a pulse of at most two tick samples never flips the output.
+# Run from this directory (make formal does).
+[tasks]
+prove
+cover
+
+[options]
+# A task still running after this many seconds fails (TIMEOUT).
+timeout 300
+prove: mode prove
+cover: mode cover
+cover: depth 16
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang ot_glitch_filter.sv fv_ot_glitch_filter.sv --top fv_ot_glitch_filter
+prep -top fv_ot_glitch_filter
+
+[files]
+../rtl/ot_assert.svh
+../rtl/ot_glitch_filter.sv
+fv_ot_glitch_filter.sv

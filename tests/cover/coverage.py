@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+"""make coverage: the test suite with Verilator coverage, merged and checked.
+
+Runs tests/run.py --coverage, merges every test's coverage.dat with
+verilator_coverage, writes an lcov file and prints line and branch figures
+of each rtl/ unit and in total. Each point is first summed over the builds
+and module variants that hold it (by_source.dat), so a line or branch counts
+once however many parameter sets compile it. Lines: the lcov DA records;
+branches: its BRDA records, the points Verilator puts on a line that holds
+more than one (both arms of an if or ?:, case items sharing a line). Each cover point of the test plan (doc/spec.rst,
+section 13) must be hit by an SV cover property or covergroup of that name,
+or be a measured figure listed in tests/cover/measured.txt whose test passed.
+Fails on a total under 90 %, a missing report, a line it cannot parse or a
+point not hit. --report-only skips the test run and reads the last one.
+"""
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "tests"))
+import run  # noqa: E402  (the test runner: job list and build folders)
+
+COVER_DIR = ROOT / "tests" / "cover"
+EXCLUSIONS = COVER_DIR / "exclusions.txt"
+MEASURED = COVER_DIR / "measured.txt"
+SPEC = ROOT / "doc" / "spec.rst"
+OUT_DIR = run.BUILD_ROOT.parent / "cover"
+MIN_PERCENT = 90.0
+MAX_EXCLUDED_LINES = 4  # one exclusion names a line or a few, never a block
+
+
+class Failure(Exception):
+    pass
+
+
+def unit_files():
+    """rtl/ files of the design, from the file list; the package has no code."""
+    files = []
+    for line in (ROOT / "rtl" / "odeon_trig.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith("+") and line != "ot_pkg.sv":
+            files.append(f"rtl/{line}")
+    return files
+
+
+def plan_points():
+    """Cover point names of the test plan table in the specification."""
+    text = SPEC.read_text()
+    match = re.search(r"^\d+\. Test plan\n=+\n(.*?)(?=^\d+\. |\Z)", text, re.S | re.M)
+    if not match:
+        raise Failure("doc/spec.rst: no Test plan section")
+    names = re.findall(r"^(cp_\w+)\s", match.group(1), re.M)
+    if not names:
+        raise Failure("doc/spec.rst: no cover point in the Test plan table")
+    return names
+
+
+def read_dat(path):
+    """Entries of a Verilator coverage.dat: (dict of fields, count)."""
+    entries = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("# SystemC::Coverage-"):
+            continue
+        match = re.fullmatch(r"C '((?:\x01[^\x01\x02]+\x02[^\x01\x02]*)+)' (\d+)", line)
+        if not match:
+            raise Failure(f"{path}:{number}: cannot parse: {line[:80]!r}")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        entries.append((fields, int(match.group(2))))
+    return entries
+
+
+def point_bins(entries):
+    """Cover point bins: name -> {bin key: hits}. A cover property's bin is
+    its unit and its scope inside the bind module (named blocks for several
+    bins of one point); a covergroup point's bins are its own bins."""
+    bins = {}
+    for fields, count in entries:
+        kind = fields.get("t")
+        if kind == "user":
+            name = fields["o"]
+            scope = fields["h"].split(".u_cover.", 1)[-1]
+            # Parameterized copies of a bind module (name__P...) are one unit.
+            unit = re.sub(r"__P\w*$", "", fields["page"].split("/")[-1])
+            key = f"{unit}.{scope}"
+        elif kind == "covergroup":
+            parts = fields["h"].split(".")
+            if len(parts) < 3:
+                raise Failure(f"covergroup entry without a bin: {fields['h']}")
+            name, key = parts[1], ".".join(parts[2:])
+        else:
+            continue
+        if name.startswith("cp_"):
+            bins.setdefault(name, {}).setdefault(key, 0)
+            bins[name][key] += count
+    return bins
+
+
+def write_by_source(entries, path):
+    """The merged data with each point summed over the builds and instances
+    that hold it: Verilator keys a point by module variant (one per parameter
+    set) and instance, so lcov would list one branch once per variant."""
+    total = {}
+    for fields, count in entries:
+        if fields.get("t") in ("line", "branch"):
+            fields = dict(fields)
+            module = re.sub(r"__\w+$", "", fields["page"].split("/")[-1])
+            fields["page"] = fields["page"].split("/")[0] + "/" + module
+            fields["h"] = module
+            key = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+            total[key] = total.get(key, 0) + count
+    path.write_text("# SystemC::Coverage-3\n"
+                    + "".join(f"C '{key}' {count}\n" for key, count in total.items()))
+
+
+def read_measured():
+    measured = {}
+    for number, line in enumerate(MEASURED.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3 or not parts[0].startswith("cp_"):
+            raise Failure(f"{MEASURED.relative_to(ROOT)}:{number}: want: point tests reason")
+        measured[parts[0]] = parts[1].split(",")
+    return measured
+
+
+def test_passed(name):
+    """test:variant (all its cases) or test:variant::case passed in this run."""
+    job, _, case_name = name.partition("::")
+    stem, _, variant = job.partition(":")
+    results = run.BUILD_ROOT / f"{stem}.{variant}" / "results.xml"
+    if not results.exists():
+        return False
+    cases = [case for case in ET.parse(results).getroot().iter("testcase")
+             if not case_name or case.get("name") == case_name]
+    return bool(cases) and all(case.find("failure") is None and case.find("error") is None
+                               for case in cases)
+
+
+def read_exclusions():
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/\S+?)(?::(\d+)\s+|\s+/(.+?)/(?:\+(\d))?\s+)(\S.*)", line)
+        if not match:
+            raise Failure(f"{EXCLUSIONS.relative_to(ROOT)}:{number}: want: "
+                          "rtl/FILE:LINE reason, or rtl/FILE /REGEX/[+N] reason")
+        rules.append((number, match.group(1), match.group(2), match.group(3),
+                      int(match.group(4) or 0)))
+    return rules
+
+
+def read_info(path):
+    """lcov records of rtl/ files: file -> {"DA": {line: hits}, "BRDA": {(line, n): hits}}."""
+    files = {}
+    current = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        key, _, value = line.partition(":")
+        if line == "end_of_record":
+            current = None
+        elif key == "TN":
+            pass
+        elif key == "SF":
+            rel = pathlib.Path(value).resolve()
+            rel = str(rel.relative_to(ROOT)) if rel.is_relative_to(ROOT) else str(rel)
+            current = files.setdefault(rel, {"DA": {}, "BRDA": {}})
+        elif key == "DA" and current is not None and re.fullmatch(r"\d+,\d+", value):
+            lineno, hits = map(int, value.split(","))
+            current["DA"][lineno] = current["DA"].get(lineno, 0) + hits
+        elif key == "BRDA" and current is not None and re.fullmatch(r"\d+,\d+,[^,]+,(\d+|-)", value):
+            lineno, block, branch, hits = value.split(",")
+            slot = (int(lineno), len([k for k in current["BRDA"] if k[0] == int(lineno)]))
+            current["BRDA"][slot] = 0 if hits == "-" else int(hits)
+        elif key in ("BRF", "BRH", "LF", "LH") and current is not None and value.isdigit():
+            pass  # totals, recomputed below after exclusions
+        else:
+            raise Failure(f"{path}:{number}: cannot parse: {line[:80]!r}")
+    return {name: data for name, data in files.items() if name.startswith("rtl/")}
+
+
+def apply_exclusions(files, rules):
+    excluded = []
+    for number, name, lineno, pattern, following in rules:
+        if name not in files:
+            raise Failure(f"exclusions.txt:{number}: {name} has no coverage report")
+        source = (ROOT / name).read_text().splitlines()
+        if lineno:
+            hit = [int(lineno)]
+        else:
+            regex = re.compile(pattern)
+            hit = [i + k for i, text in enumerate(source, 1) if regex.search(text)
+                   for k in range(following + 1)]
+        hit = [i for i in hit if i in files[name]["DA"]]
+        if not hit:
+            raise Failure(f"exclusions.txt:{number}: matches no line with coverage in {name}")
+        if len(hit) > MAX_EXCLUDED_LINES:
+            raise Failure(f"exclusions.txt:{number}: matches {len(hit)} lines of {name}; "
+                          f"at most {MAX_EXCLUDED_LINES}")
+        for i in hit:
+            files[name]["DA"].pop(i)
+            for key in [k for k in files[name]["BRDA"] if k[0] == i]:
+                files[name]["BRDA"].pop(key)
+            excluded.append(f"{name}:{i}")
+        if not files[name]["DA"]:
+            raise Failure(f"exclusions.txt:{number}: would exclude all of {name}")
+    return excluded
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def checked_tool(args):
+    proc = subprocess.run(args, capture_output=True, text=True)
+    for line in (proc.stdout + proc.stderr).splitlines():
+        # verilator_coverage reports only its totals when all is well.
+        if line.strip() and not re.match(r"\s*Total coverage \(\d+/\d+\) [\d.]+%$", line):
+            raise Failure(f"{args[0]}: unexpected output: {line[:120]!r}")
+    if proc.returncode:
+        raise Failure(f"{' '.join(args[:2])}: exit {proc.returncode}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--report-only", action="store_true")
+    args = parser.parse_args()
+    errors = []
+    if not args.report_only:
+        proc = subprocess.run([sys.executable, str(ROOT / "tests" / "run.py"), "--coverage",
+                               "-j", str(args.j)])
+        if proc.returncode:
+            errors.append("the test suite failed under coverage")
+    OUT_DIR.mkdir(parents=True, exist_ok=True)
+    dats = []
+    for path, variant, name in run.jobs([]):
+        dat = run.BUILD_ROOT / f"{path.stem}.{variant}" / "coverage.dat"
+        if not dat.exists():
+            errors.append(f"{name}: no coverage.dat")
+        else:
+            dats.append(str(dat))
+    if not dats:
+        raise Failure("no coverage data")
+    merged = OUT_DIR / "merged.dat"
+    info = OUT_DIR / "coverage.info"
+    for stale in (merged, info):
+        if stale.exists():
+            stale.unlink()
+    checked_tool(["verilator_coverage", "--write", str(merged)] + dats)
+    entries = read_dat(merged)
+    normalized = OUT_DIR / "by_source.dat"
+    write_by_source(entries, normalized)
+    checked_tool(["verilator_coverage", "--write-info", str(info), str(normalized)])
+
+    files = read_info(info)
+    wiring = []
+    for unit in unit_files():
+        if unit in files:
+            continue
+        # Verilator gives continuous assignments no line points: a unit
+        # without an always block (the top's wiring) has no report.
+        if re.search(r"^\s*always", (ROOT / unit).read_text(), re.M):
+            errors.append(f"{unit}: no line coverage report")
+        else:
+            wiring.append(unit)
+    excluded = apply_exclusions(files, read_exclusions())
+    print(f"\nline and branch coverage of rtl/ ({len(excluded)} lines excluded, "
+          f"{EXCLUSIONS.relative_to(ROOT)}); lcov: {info}")
+    print(f"{'unit':28} {'lines':>16} {'branches':>16}")
+    totals = [0, 0, 0, 0]
+    for name in sorted(files):
+        data = files[name]
+        line_hit = sum(1 for hits in data["DA"].values() if hits)
+        br_hit = sum(1 for hits in data["BRDA"].values() if hits)
+        row = [line_hit, len(data["DA"]), br_hit, len(data["BRDA"])]
+        totals = [a + b for a, b in zip(totals, row)]
+        print(f"{name:28} {row[0]:5}/{row[1]:<5} {percent(row[0], row[1]):5.1f}% "
+              f"{row[2]:5}/{row[3]:<5} {percent(row[2], row[3]):5.1f}%")
+    line_pct, br_pct = percent(totals[0], totals[1]), percent(totals[2], totals[3])
+    print(f"{'total':28} {totals[0]:5}/{totals[1]:<5} {line_pct:5.1f}% "
+          f"{totals[2]:5}/{totals[3]:<5} {br_pct:5.1f}%")
+    for unit in wiring:
+        print(f"  {unit}: wiring only (no always block), no line points")
+    if line_pct < MIN_PERCENT:
+        errors.append(f"line coverage {line_pct:.1f}% < {MIN_PERCENT}%")
+    if br_pct < MIN_PERCENT:
+        errors.append(f"branch coverage {br_pct:.1f}% < {MIN_PERCENT}%")
+    for name in sorted(files):
+        missed = sorted(i for i, hits in files[name]["DA"].items() if not hits)
+        missed_br = sorted({k[0] for k, hits in files[name]["BRDA"].items() if not hits})
+        if missed or missed_br:
+            print(f"  not hit in {name}: lines {missed or '-'}; branches on lines "
+                  f"{missed_br or '-'}")
+
+    bins = point_bins(entries)
+    measured = read_measured()
+    plan = plan_points()
+    print("\ntest-plan cover points")
+    for name in plan:
+        if name in bins:
+            missed = [key for key, hits in bins[name].items() if not hits]
+            total = sum(bins[name].values())
+            state = f"{len(bins[name]) - len(missed)}/{len(bins[name])} bins, {total} hits"
+            if missed:
+                errors.append(f"{name}: bins not hit: {', '.join(missed)}")
+                state += "  NOT HIT: " + ", ".join(missed)
+        elif name in measured:
+            bad = [test for test in measured[name] if not test_passed(test)]
+            state = f"measured figure, checked by {', '.join(measured[name])}"
+            if bad:
+                errors.append(f"{name}: its test did not pass: {', '.join(bad)}")
+                state += "  NOT PASSED: " + ", ".join(bad)
+        else:
+            errors.append(f"{name}: no cover property or covergroup of that name")
+            state = "NO COVER"
+        print(f"  {name:30} {state}")
+    for name in sorted(set(bins) - set(plan)):
+        errors.append(f"{name}: a cover point that the test plan does not list")
+    for name in sorted(set(measured) - set(plan)):
+        errors.append(f"{name}: listed in measured.txt but not in the test plan")
+    if errors:
+        print("\ncoverage FAILED:\n  " + "\n  ".join(errors))
+        return 1
+    print("\ncoverage passed")
+    return 0
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except Failure as failure:
+        print(f"coverage FAILED: {failure}")
+        sys.exit(1)

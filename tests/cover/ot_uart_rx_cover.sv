@@ -1,0 +1,182 @@
+// Test-plan cover points of the receiver, observed on its own signals; bound
+// into every ot_uart_rx of a coverage build (tests/run.py --coverage).
+module ot_uart_rx_cover
+  import ot_pkg::*;
+#(
+    parameter int unsigned OVERSAMPLE = 16
+) (
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             tick_i,
+    input logic                             line_i,
+    input logic                             sync_i,
+    input ch_cfg_t                          cfg_i,
+    input logic    [$clog2(OVERSAMPLE)-1:0] tcnt_q,
+    input logic    [                  11:0] idle_ticks_q,
+    input logic    [                  11:0] idle_thresh,
+    input logic                             start_detect,
+    input logic                             false_start,
+    input logic                             edge_load,
+    input logic                             stop1_sample,
+    input logic                             stop2_sample,
+    input logic                             drop_frame,
+    input logic                             frame_stale_q,
+    input logic                             done_o,
+    input logic                             strobe_o,
+    input logic                             framing_o,
+    input logic                             brk_o,
+    input frame_t                           frame_d,
+    input logic                             in_start,
+    input logic                             in_frame,
+    input logic                             in_break_wait,
+    input logic                             in_line_wait
+);
+
+  localparam int unsigned Half = OVERSAMPLE / 2;
+  localparam int unsigned RunW = 2;
+  localparam int unsigned CountW = 6;
+
+  // A start edge latched while the receiver was in START, whose START then
+  // ended as a false start: the next start takes that edge's timestamp.
+  logic              edge_in_start_q;
+  logic              false_start_edge_q;
+  // Consecutive ticks with the synchronized line high, counted from a sample
+  // taken in START: the length of a glitch inside the start bit.
+  logic [  RunW-1:0] high_run_q;
+  // The receiver left LINE_WAIT and has not started a frame since.
+  logic              resync_q;
+  // Ticks of low line spent in BREAK_WAIT, saturating at one bit time.
+  logic [CountW-1:0] break_low_q;
+  // Ticks since a frame completed, while no new frame has started.
+  logic              after_done_q;
+  logic [CountW-1:0] since_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_in_start_q    <= 1'b0;
+      false_start_edge_q <= 1'b0;
+      high_run_q         <= '0;
+      resync_q           <= 1'b0;
+      break_low_q        <= '0;
+      after_done_q       <= 1'b0;
+      since_done_q       <= '0;
+    end else begin
+      if (edge_load) begin
+        edge_in_start_q <= in_start;
+      end
+      if (start_detect) begin
+        false_start_edge_q <= 1'b0;
+      end else if (false_start) begin
+        false_start_edge_q <= edge_in_start_q || edge_load;
+      end else if (edge_load && !in_start) begin
+        false_start_edge_q <= 1'b0;
+      end
+      if (tick_i) begin
+        if (!sync_i) begin
+          high_run_q <= '0;
+        end else if ((in_start || high_run_q != '0) && high_run_q != '1) begin
+          high_run_q <= high_run_q + 1'b1;
+        end
+      end
+      if (start_detect) begin
+        resync_q <= 1'b0;
+      end else if (in_line_wait && line_i) begin
+        resync_q <= 1'b1;
+      end
+      if (!in_break_wait) begin
+        break_low_q <= '0;
+      end else if (tick_i && !line_i && break_low_q < CountW'(OVERSAMPLE)) begin
+        break_low_q <= break_low_q + 1'b1;
+      end
+      if (done_o) begin
+        after_done_q <= 1'b1;
+        since_done_q <= '0;
+      end else if (start_detect || in_line_wait || in_break_wait) begin
+        after_done_q <= 1'b0;
+      end else if (tick_i && since_done_q != '1) begin
+        since_done_q <= since_done_q + 1'b1;
+      end
+    end
+  end
+
+  // Every format: 5..9 data bits, no, even or odd parity, one or two stop bits.
+  covergroup cg_rx_format @(posedge clk_i iff (rst_ni && done_o));
+    c_bits: coverpoint cfg_i.data_bits {
+      bins b5 = {5}; bins b6 = {6}; bins b7 = {7}; bins b8 = {8}; bins b9 = {9};
+    }
+    c_parity: coverpoint cfg_i.parity {
+      bins none = {PAR_NONE}; bins even = {PAR_EVEN}; bins odd = {PAR_ODD};
+    }
+    c_stop: coverpoint cfg_i.two_stop {bins one = {1'b0}; bins two = {1'b1};}
+    cp_rx_all_formats: cross c_bits, c_parity, c_stop;
+  endgroup
+  cg_rx_format u_cg_rx_format = new;
+
+  cp_rx_false_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) false_start);
+  cp_rx_false_start_edge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && false_start_edge_q);
+  // The pulse ends on a low sample after exactly two (under the filter's
+  // limit) or three (over it) high samples.
+  cp_rx_glitch_start_under :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !sync_i && high_run_q == 2'd2);
+  cp_rx_glitch_start_over :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !sync_i && high_run_q == 2'd3);
+  cp_rx_parity_err :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && frame_d.parity_err);
+  if (1) begin : g_first_stop
+    cp_rx_framing_err :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) framing_o);
+  end
+  if (1) begin : g_second_stop
+    cp_rx_framing_err :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) stop2_sample && !drop_frame && !line_i);
+  end
+  cp_rx_framing_resync :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && resync_q);
+  if (1) begin : g_break
+    cp_rx_break :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) brk_o);
+  end
+  // A break that stayed low a full bit time past its stop sample ends here.
+  if (1) begin : g_long_break
+    cp_rx_break :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) in_break_wait && tick_i && line_i
+                    && tcnt_q == '1 && break_low_q == CountW'(OVERSAMPLE));
+  end
+  if (1) begin : g_gap_set
+    cp_rx_gap :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && cfg_i.idle_gap != '0
+                    && idle_ticks_q >= idle_thresh);
+  end
+  if (1) begin : g_gap_clear
+    cp_rx_gap :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && cfg_i.idle_gap != '0
+                    && idle_ticks_q < idle_thresh);
+  end
+  // With one stop bit, the next start is seen at most HALF + 1 ticks after
+  // the stop strobe (three of them the filter's delay): its edge came before
+  // the nominal end of the stop bit, from a fast sender.
+  cp_rx_b2b_plus2 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && after_done_q
+                  && !cfg_i.two_stop && since_done_q <= CountW'(Half + 1));
+  // A frame that started before the time base restarted reaches its stop
+  // sample and is dropped.
+  cp_arm_across_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) stop1_sample && frame_stale_q);
+  if (1) begin : g_in_frame
+    cp_reset_in_operation :
+    cover property (@(negedge rst_ni) $time > 0 && in_frame);
+  end
+
+endmodule
+
+bind ot_uart_rx ot_uart_rx_cover #(
+    .OVERSAMPLE(OVERSAMPLE)
+) u_cover (
+    .*,
+    .in_start     (state_q == RX_START),
+    .in_frame     (!(state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})),
+    .in_break_wait(state_q == RX_BREAK_WAIT),
+    .in_line_wait (state_q == RX_LINE_WAIT)
+);

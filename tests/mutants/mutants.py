@@ -1,0 +1,391 @@
+#!/usr/bin/env python3
+"""Mutation testing: deliberate one-line RTL faults, each run against its test
+on a copy of the repository.
+
+draw: lists the candidate lines of rtl/*.sv (synthesizable code: always
+blocks and assign statements, outside the assertion sections), splits them
+into control lines (a boolean or compare operator to flip) and data lines (an
+arithmetic operator or constant to change), shuffles each list with
+shuf --random-source on the fixed byte file made from SEED, takes 15 of each
+and rewrites the table in mutants.md.
+
+run: for every row of the table, copies rtl/ and tests/ to a folder of its
+own, checks the old text is on the line, applies the fault, runs
+tests/run.py FILTER there and records killed (a failing check, assertion or
+cycle watchdog) or survived. A build error, a wall-clock time-out or a table
+row that no longer matches the RTL fails the run, and so does a survivor
+that is neither waived (at most two) nor proved equivalent by eqy.
+"""
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import xml.etree.ElementTree as ET
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "tests" / "mutants" / "mutants.md"
+BUILD = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "mutants"
+SEED = "odeon-trig-mutants-1"
+PER_KIND = 15
+JOBS_CAP = 6
+MAX_WAIVERS = 2
+# The random source: SHA-256 of "SEED i" for i = 0..2047, concatenated
+# (64 KiB). The same bytes come from
+#   for i in $(seq 0 2047); do printf '%s %d' SEED $i | sha256sum | cut -c1-64; done | xxd -r -p
+SOURCE_BLOCKS = 2048
+
+# The test run against a fault in each unit: the unit's own test, one variant.
+UNIT_TESTS = {
+    "ot_sync_2ff": "test_sync_2ff:w1_default",
+    "ot_ram_1r1w": "test_ram_1r1w:default",
+    "ot_tick_gen": "test_tick_gen:default",
+    "ot_glitch_filter": "test_glitch_filter:default",
+    "ot_uart_rx": "test_uart_rx:os16",
+    "ot_trig_match": "test_trig_match:default",
+    "ot_cfg_shadow": "test_cfg_shadow:default",
+    "ot_channel": "test_channel_cfg:os16",
+    "ot_rec_pack": "test_rec_pack:default",
+    "ot_rec_ring": "test_rec_ring:default",
+    "ot_capture_ctrl": "test_capture_ctrl:default",
+    "ot_axi_writer": "test_axi_writer:default",
+    "odeon_trig": "test_top_smoke:default",
+}
+
+# (old, new) in order of preference; the first that occurs on a line is its
+# fault, applied to its first occurrence. Control: the decision terms.
+CONTROL_OPS = [("&&", "||"), (r"\|\|", "&&"), ("==", "!="), ("!=", "=="), (">=", ">"),
+               (r"(?<![<=])<(?![<=])", "<="), (r"(?<![->=])>(?![>=])", ">="),
+               (r"!(?=[\w(])", "")]
+# Data: values and arithmetic.
+DATA_OPS = [(r"\+ 1'b1", "- 1'b1"), (r" \+ ", " - "), (r" - ", " + "), (r" \^ ", " | "),
+            ("1'b0", "1'b1"), ("1'b1", "1'b0"), (r"'0\b", "'1"), (r"'1\b", "'0")]
+
+
+def rtl_files():
+    return sorted(p for p in (ROOT / "rtl").glob("*.sv") if p.name != "ot_pkg.sv")
+
+
+def code_lines(path):
+    """(line number, text) of the lines inside always blocks and assign
+    statements, outside the assertion section and the reset branches."""
+    out = []
+    depth = 0
+    reset_depth = None  # depth of the open reset branch
+    in_assign = False
+    in_checks = False
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        text = raw.split("//")[0].rstrip()
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if in_checks:
+            if stripped.startswith("`endif"):
+                in_checks = False
+            continue
+        step = len(re.findall(r"\bbegin\b", text)) - len(re.findall(r"\bend\b", text))
+        if depth == 0 and stripped.startswith("always"):
+            depth = step
+            continue
+        if depth > 0:
+            if "rst_ni" in stripped:
+                reset_depth = depth + 1
+            elif reset_depth is not None and stripped.startswith("end") and depth == reset_depth:
+                reset_depth = None
+            elif reset_depth is None and stripped and not re.match(
+                    r"(for|end|begin|case|endcase|default)\b", stripped):
+                out.append((number, text))
+            depth += step
+            continue
+        if stripped.startswith("assign"):
+            in_assign = True
+        if in_assign:
+            out.append((number, text))
+            in_assign = not stripped.endswith(";")
+    return out
+
+
+def first_fault(text, ops):
+    """(old, new) code of the line: its first matching operator changed."""
+    code = text.split("//")[0].strip()
+    for pattern, token in ops:
+        match = re.search(pattern, code)
+        if match:
+            return code, code[:match.start()] + token + code[match.end():]
+    return None
+
+
+def candidates():
+    control, data = [], []
+    for path in rtl_files():
+        rel = str(path.relative_to(ROOT))
+        for number, text in code_lines(path):
+            if first_fault(text, CONTROL_OPS):
+                control.append(f"{rel}:{number}")
+            elif first_fault(text, DATA_OPS):
+                data.append(f"{rel}:{number}")
+    return control, data
+
+
+def random_source():
+    BUILD.mkdir(parents=True, exist_ok=True)
+    path = BUILD / "random_source.bin"
+    path.write_bytes(b"".join(hashlib.sha256(f"{SEED} {i}".encode()).digest()
+                              for i in range(SOURCE_BLOCKS)))
+    return path
+
+
+def shuffled(items, source):
+    proc = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(items) + "\n",
+                          capture_output=True, text=True, check=True)
+    return proc.stdout.split()
+
+
+def esc(text):
+    return "`" + text.replace("|", "\\|") + "`"
+
+
+def unesc(cell):
+    cell = cell.strip()
+    if not (cell.startswith("`") and cell.endswith("`")):
+        raise SystemExit(f"mutants.md: not a code cell: {cell}")
+    return cell[1:-1].replace("\\|", "|")
+
+
+HEADER = """# Mutants: deliberate test bugs
+
+These are deliberate test bugs: one-line faults planted in a copy of the RTL
+to check that the tests notice them. None of them is ever applied to the
+work tree or the product. `make mutants` applies each row to its own copy of
+the repository and runs the named test there; `make mutants-draw` draws the
+lines again from the seed below on the RTL as it stands and rewrites this
+table (results are cleared; run `make mutants` again).
+
+Draw: candidate lines are the synthesizable lines of `rtl/*.sv` except the
+package (inside `always` blocks and `assign` statements, outside the
+assertion sections and the reset branches, no loop headers: reset values are
+the reset tests' and the netlist X check's). A line with a boolean or
+compare operator is a *control* line (its first such operator is flipped);
+any other line with an arithmetic operator or constant is a *data* line (the
+first is changed). Each list is shuffled once with
+`shuf --random-source=FILE` and the first {per_kind} of each are taken. FILE
+is 64 KiB: the SHA-256 digests of `"{seed} i"` for i = 0..{last},
+concatenated (seed `{seed}`); the same bytes come from
+
+    for i in $(seq 0 {last}); do printf '%s %d' {seed} $i | sha256sum | cut -c1-64; done | xxd -r -p > FILE
+
+Killed: the test fails by a check, an SV assertion or its cycle watchdog. A
+build error or a wall-clock time-out is not a kill and fails the target.
+
+| id | file | line | old | new | kind | test | result |
+|---|---|---|---|---|---|---|---|
+"""
+
+FOOTER = """
+## Waivers
+
+At most two survivors may be waived, each with its reason, as `- mNN: reason`.
+
+## Equivalent
+
+Survivors proved equivalent to the original unit by eqy (run by `make
+mutants`), as `- mNN: reason`.
+"""
+
+
+def draw(_args):
+    control, data = candidates()
+    source = random_source()
+    picked = []
+    for kind, items in (("control", control), ("data", data)):
+        taken = [line for line in shuffled(items, source)
+                 if line not in {where for _, where in picked}][:PER_KIND]
+        if len(taken) < PER_KIND:
+            raise SystemExit(f"only {len(taken)} {kind} lines")
+        picked += [(kind, line) for line in taken]
+    rows = []
+    for index, (kind, where) in enumerate(picked, 1):
+        rel, number = where.rsplit(":", 1)
+        text = (ROOT / rel).read_text().splitlines()[int(number) - 1].split("//")[0]
+        old, new = first_fault(text, CONTROL_OPS if kind == "control" else DATA_OPS)
+        test = UNIT_TESTS[pathlib.Path(rel).stem]
+        rows.append(f"| m{index:02d} | {rel} | {number} | {esc(old)} | {esc(new)} | {kind} "
+                    f"| {test} | not run |")
+    TABLE.write_text(HEADER.format(per_kind=PER_KIND, seed=SEED, last=SOURCE_BLOCKS - 1)
+                     + "\n".join(rows) + "\n" + FOOTER)
+    print(f"{len(control)} control and {len(data)} data candidate lines; "
+          f"{len(rows)} drawn into {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def read_table():
+    rows, waivers, equivalent = [], {}, {}
+    section = None
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("## "):
+            section = line[3:].strip().lower()
+        elif line.startswith("| m") and section is None:
+            cells = [c.strip() for c in re.split(r"(?<!\\)\|", line)[1:-1]]
+            if len(cells) != 8:
+                raise SystemExit(f"mutants.md: bad row: {line}")
+            rows.append({"id": cells[0], "file": cells[1], "line": int(cells[2]),
+                         "old": unesc(cells[3]), "new": unesc(cells[4]), "kind": cells[5],
+                         "test": cells[6]})
+        elif line.startswith("- m") and section in ("waivers", "equivalent"):
+            ident, _, reason = line[2:].partition(":")
+            if not reason.strip():
+                raise SystemExit(f"mutants.md: {ident} needs a reason")
+            (waivers if section == "waivers" else equivalent)[ident.strip()] = reason.strip()
+    if len(waivers) > MAX_WAIVERS:
+        raise SystemExit(f"mutants.md: {len(waivers)} waivers, at most {MAX_WAIVERS}")
+    return rows, waivers, equivalent
+
+
+def make_copy(row):
+    work = BUILD / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    repo = work / "repo"
+    for part in ("rtl", "tests"):
+        shutil.copytree(ROOT / part, repo / part,
+                        ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
+    path = repo / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    line = lines[row["line"] - 1]
+    code = line.split("//")[0]
+    if code.strip() != row["old"]:
+        return work, f"table out of date: `{row['old']}` not on {row['file']}:{row['line']}"
+    lines[row["line"] - 1] = line.replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return work, None
+
+
+def run_one(row):
+    work, problem = make_copy(row)
+    if problem:
+        return row, "error", problem
+    repo = work / "repo"
+    env = dict(os.environ, OT_BUILD_DIR=str(work / "build"), OT_COVERAGE="0",
+               OT_TIMEOUT_FACTOR=os.environ.get("OT_TIMEOUT_FACTOR", "1"))
+    proc = subprocess.run([sys.executable, str(repo / "tests" / "run.py"), "-j", "1",
+                           row["test"]], cwd=repo, env=env, capture_output=True, text=True)
+    (work / "run.txt").write_text(proc.stdout + proc.stderr)
+    if "wall-clock time-out" in proc.stdout:
+        return row, "error", "wall-clock time-out"
+    failed, errors = [], []
+    for results in (work / "build" / "test").glob("*/results.xml"):
+        for case in ET.parse(results).getroot().iter("testcase"):
+            if case.find("failure") is not None or case.find("error") is not None:
+                failed.append(case.get("name"))
+    for log in (work / "build" / "test").glob("*/build.log"):
+        if re.search(r"^%Error", log.read_text(errors="replace"), re.M):
+            errors.append(log.parent.name)
+    if errors or "(build or run)" in proc.stdout:
+        return row, "error", "build error or no test result"
+    if failed:
+        return row, "killed", ", ".join(sorted(failed))
+    if proc.returncode:
+        return row, "error", f"run.py exit {proc.returncode} with every case passing"
+    return row, "survived", ""
+
+
+def prove_equivalent(row):
+    """eqy on the unit alone: the original against the faulty copy."""
+    work = BUILD / row["id"]
+    unit = pathlib.Path(row["file"]).stem
+    conf = work / "eqy.eqy"
+    conf.write_text(f"""[gold]
+read_slang -DSYNTHESIS -F {ROOT / 'rtl' / 'odeon_trig.f'} --top {unit}
+prep -flatten -top {unit}
+memory_map
+
+[gate]
+read_slang -DSYNTHESIS -F {work / 'repo' / 'rtl' / 'odeon_trig.f'} --top {unit}
+prep -flatten -top {unit}
+memory_map
+
+[strategy sat]
+use sat
+depth 5
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
+""")
+    proc = subprocess.run(["eqy", "-f", "-d", str(work / "eqy"), str(conf)],
+                          capture_output=True, text=True, env=dict(os.environ, TMPDIR="/tmp"))
+    (work / "eqy.txt").write_text(proc.stdout + proc.stderr)
+    return proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+
+
+def record(rows, results):
+    text = TABLE.read_text().splitlines()
+    by_id = {row["id"]: (state, detail) for row, state, detail in results}
+    out = []
+    for line in text:
+        match = re.match(r"\| (m\d+) \|", line)
+        if match and match.group(1) in by_id:
+            state, _ = by_id[match.group(1)]
+            cells = re.split(r"(?<!\\)\|", line)
+            cells[-2] = f" {state} "
+            line = "|".join(cells)
+        out.append(line)
+    TABLE.write_text("\n".join(out) + "\n")
+
+
+def run(args):
+    rows, waivers, equivalent = read_table()
+    if len(rows) != 2 * PER_KIND:
+        print(f"mutants.md holds {len(rows)} rows, not {2 * PER_KIND}: run make mutants-draw")
+        return 1
+    jobs = max(1, min(args.j, JOBS_CAP))
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, state, detail in (f.result() for f in concurrent.futures.as_completed(
+                [pool.submit(run_one, row) for row in rows])):
+            results.append((row, state, detail))
+            if args.record:
+                record(rows, results)
+            print(f"{row['id']} {row['file']}:{row['line']} `{row['old']}` -> `{row['new']}` "
+                  f"({row['kind']}, {row['test']}): {state} {detail}", flush=True)
+    bad = []
+    for row, state, detail in results:
+        if state == "error":
+            bad.append(f"{row['id']}: {detail}")
+        elif state == "survived":
+            if row["id"] in equivalent:
+                if prove_equivalent(row):
+                    print(f"{row['id']}: proved equivalent by eqy")
+                else:
+                    bad.append(f"{row['id']}: survived; eqy did not prove it equivalent")
+            elif row["id"] not in waivers:
+                bad.append(f"{row['id']}: survived")
+    killed = sum(1 for _, state, _ in results if state == "killed")
+    print(f"{killed} of {len(results)} killed")
+    if bad:
+        print("mutants FAILED:\n  " + "\n  ".join(bad))
+        return 1
+    print("mutants passed")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    sub.add_parser("draw")
+    runner = sub.add_parser("run")
+    runner.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    runner.add_argument("--record", action="store_true",
+                        help="write each result into the table's result column")
+    args = parser.parse_args()
+    return draw(args) if args.cmd == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

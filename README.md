@@ -42,6 +42,27 @@ sigrok-cli (apt), then runs the test command:
   listed).
 * `make elab`: Yosys reads the whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
+* `make coverage`: the whole test suite again with Verilator
+  `--coverage-line --coverage-user` (`tests/run.py --coverage`), every
+  `coverage.dat` merged with `verilator_coverage` into an lcov file; prints
+  line and branch figures per `rtl/` unit and in total and fails below 90%,
+  on a missing report or an unparsed line. Verilator keys each point by
+  module variant (one per parameter set) and instance, so the merged data is
+  first summed per source point (`by_source.dat`) and a line or branch
+  counts once, hit if any build hit it. Lines are then lcov's DA records;
+  branches its BRDA records: Verilator writes both arms of every `if` and
+  `?:` on the condition's line, and a BRDA record for each point of any line
+  holding more than one; a case item alone on its line is a DA record only.
+  Exclusions, each with its reason, are in `tests/cover/exclusions.txt`
+  (a line or a source pattern, never a whole unit). Every test-plan cover point must be hit
+  by the SV cover property or covergroup of its name in
+  `tests/cover/<unit>_cover.sv` (bound into the unit), or, for a measured
+  figure, by the passing test named in `tests/cover/measured.txt`.
+* `make mutants`: the 30 deliberate faults of `tests/mutants/mutants.md`,
+  each applied to its own copy of the repository and run against the test
+  the table names; a survivor, a build error or a time-out fails the target.
+  `make mutants-draw` draws the lines again from the table's seed on the RTL
+  as it stands and rewrites the table.
 * `make pnr` (not part of CI): the stock OpenROAD flow on sky130hd, slow and
   fast corners, in `build/pnr`.
 * `make netlist` (not part of CI, after `make pnr` or `make synth`): the
