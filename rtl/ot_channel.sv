@@ -216,7 +216,8 @@ module ot_channel
   `OT_ASSERT(a_active_pat_len, active_cfg_q.pat_len <= PatLenHigh)
   `OT_ASSERT(a_active_clamped, active_cfg_q == clamp_cfg(active_cfg_q))
   `OT_ASSERT(a_hit_only_with_strobe, hit_o |-> rx_strobe)
-  `OT_ASSERT(a_rx_hit_gated, rx_hit |-> hit_o && fire_i)
+  // The active copy changes only after a cycle in which the receiver was idle.
+  `OT_ASSERT(a_active_change_at_idle, active_cfg_q != $past(active_cfg_q) |-> $past(rx_idle))
 `endif
 
 endmodule
