@@ -1,11 +1,14 @@
-# odeon-trig: lint, unit and top-level tests, elaboration check.
+# odeon-trig and its companion odeon-spi: lint, tests, elaboration, sign-off.
 SHELL := /bin/bash
 RTL_F    := rtl/odeon_trig.f
 RTL_SRC  := $(addprefix rtl/,$(shell sed -e 's://.*::' -e '/^+/d' $(RTL_F)))
 TOP      := odeon_trig
-SV_FILES := $(wildcard rtl/*.sv rtl/*.svh tests/*/*.sv)
-# Units linted on their own as well as inside the top.
+SPI_F    := rtl/spi/odeon_spi.f
+SPI_TOP  := odeon_spi
+SV_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/spi/*.sv tests/*/*.sv formal/*.sv)
+# Units linted on their own as well as inside their block's top.
 LINT_TOPS := $(filter-out ot_pkg,$(basename $(notdir $(RTL_SRC))))
+SPI_LINT_TOPS := $(filter-out os_pkg,$(basename $(notdir $(wildcard rtl/spi/*.sv))))
 JOBS     ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
@@ -19,10 +22,15 @@ lint-verilator:
 	@set -e; for top in $(LINT_TOPS); do \
 	  echo "verilator -Wall: $$top"; \
 	  verilator --lint-only -Wall rtl/lint.vlt -F $(RTL_F) --top-module $$top; \
+	done; \
+	for top in $(SPI_LINT_TOPS); do \
+	  echo "verilator -Wall: $$top"; \
+	  verilator --lint-only -Wall rtl/lint.vlt -F $(SPI_F) --top-module $$top; \
 	done
 
 lint-slang:
 	slang --error-limit=20 -Wextra -Werror -F $(RTL_F)
+	slang --error-limit=20 -Wextra -Werror -F $(SPI_F)
 
 lint-format:
 	verible-verilog-format --inplace --verify $(SV_FILES)
@@ -66,6 +74,7 @@ formal:
 elab:
 	mkdir -p build
 	yosys -q -l build/elab.log -p 'read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP); tcl flow/elab.tcl'
+	yosys -q -l build/elab_spi.log -p 'read_slang -DSYNTHESIS -F $(SPI_F) --top $(SPI_TOP); tcl flow/elab.tcl'
 
 # Layout with the stock OpenROAD flow (outside the per-landing CI).
 ORFS_MAKE = $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \

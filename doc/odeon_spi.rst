@@ -1,0 +1,768 @@
+=====================================================
+odeon-spi: SPI decode, trigger and capture front end
+=====================================================
+
+.. contents::
+   :local:
+   :depth: 2
+
+1. Overview
+===========
+
+odeon-spi is the SPI companion of odeon-trig (``doc/spec.rst``) for the same
+bench logic analyzer, a block of its own with its own top, file list, tests
+and flow settings. It watches one SPI bus on four raw asynchronous lines
+(``sclk_i``, ``cs_ni``, ``mosi_i``, ``miso_i``), decodes every word on MOSI and
+MISO, raises ``trig_o`` a fixed one clock after the sampling edge of the last
+bit of a word that matches a masked word sequence (or is the n-th word of a
+transfer, or a partial word), and writes one 64-bit timestamped record per
+word and line to instrument memory through an AXI4 write master. One clock,
+``clk_i``, 50 MHz; one active-low asynchronous reset.
+
+The capture path is odeon-trig's, used unchanged through its ports: the
+synchronizer and RAM wrappers, the capture buffer ``ot_rec_ring``, the
+capture controller ``ot_capture_ctrl`` and the AXI4 writer ``ot_axi_writer``
+(``doc/spec.rst`` sections 7 and 8 apply word for word; where this document
+says "the controller", "the buffer" or "the writer" it means those units).
+Everything SPI-specific is in ``rtl/spi/`` with the prefix ``os_``.
+
+::
+
+  sclk_i, cs_ni,    ot_sync_2ff    4 x os_line_filter     os_decoder
+  mosi_i, miso_i -> (WIDTH 4) ---> (length L, 0 = off) -> edges, CS, bit count,
+                                                          word count, stray edges,
+                                                          timestamp, arm window
+                                                            | bit, idx     | word events
+                                              +-------------+------+       |
+                                              v                    v       v
+                                        os_lane (MOSI)      os_lane (MISO) |
+                                        data, running       data, running  |
+                                        element match       element match  |
+                                              |  match[4]          |       |
+                                              +--------+-----------+       |
+                                                       v                   |
+                                                 os_trig_match <-----------+
+                                                  | hit    | trigger bit
+             cfg_i, cfg_apply_i                   |        v
+                   |                              |    os_rec_pack ---> ot_rec_ring
+                   v                              |    (word -> 1 or 2     (ot_ram_1r1w)
+             os_cfg_shadow                        v     records)              |
+             (pending copy; bus part      ot_capture_ctrl <--------------> ot_axi_writer
+              adopted at an idle point;   (N_CH = 1) trig_o, busy_o,    axi_req_o/axi_rsp_i,
+              global part taken at arm)   done_o, 40-bit time base      wr_ptr_o, bus_err_o,
+                                                                        wrap_o, trig_addr_o
+
+``odeon_spi`` is the top: the units above, wiring only. Every unit is one
+module in one file; ``os_pkg`` holds the SPI types, defaults and record field
+positions; the shared types (``glb_cfg_t``, ``rec_t``, AXI structs,
+``cap_state_e``) come from ``ot_pkg``.
+
+1.1 Parameters
+--------------
+
+=============== ======= ================= ==========================================
+parameter       default legal             meaning
+=============== ======= ================= ==========================================
+PRE_DEPTH       32      1..32, a power    pre-trigger records kept; buffer is
+                        of two            2 x PRE_DEPTH x 64 bits, at most 4,096
+BURST_LEN       16      1..PRE_DEPTH      beats in a full AXI burst
+MAX_OUTSTANDING 2       1..2              AXI write bursts awaiting a response
+AW_ID           0       4 bits            AWID of every burst
+AW_CACHE        0011    4 bits            AWCACHE
+AW_PROT         000     3 bits            AWPROT
+cfg_t           os_pkg  struct            configuration type ``os_cfg_t``
+                                          (``bus`` of ``os_bus_cfg_t``, ``glb``
+                                          of ``ot_pkg::glb_cfg_t``)
+axi_req_t,      ot_pkg  struct            AXI4 write request and response types
+axi_rsp_t
+=============== ======= ================= ==========================================
+
+The top checks these at elaboration and stops on an illegal set. The
+meanings are those of ``doc/spec.rst`` section 1.1.
+
+1.2 Top-level ports
+-------------------
+
+================= ===== ============== =============================================
+port              dir   type           meaning
+================= ===== ============== =============================================
+clk_i             in    logic          50 MHz clock
+rst_ni            in    logic          asynchronous assert, synchronous release
+sclk_i            in    logic          raw, unsynchronized SPI clock
+cs_ni             in    logic          raw chip select; active low by default,
+                                       polarity is the setting ``cs_pol``
+mosi_i            in    logic          raw MOSI
+miso_i            in    logic          raw MISO
+cfg_i             in    cfg_t          configuration, sampled on ``cfg_apply_i``
+cfg_apply_i       in    logic          one-clock request to take ``cfg_i``
+arm_i             in    logic          level: high = capture armed
+trig_o            out   logic          trigger output, from a flop
+axi_req_o         out   axi_req_t      AW, W, B-ready; every field from a flop
+axi_rsp_i         in    axi_rsp_t      AW-ready, W-ready, B channel
+wr_ptr_o          out   [31:0]         byte address after the last acknowledged
+                                       burst
+ovf_o             out   logic          sticky: a record was dropped (buffer full)
+bus_err_o         out   logic          sticky: SLVERR or DECERR seen
+busy_o            out   logic          capture armed, flushing or bursts in flight
+wrap_o            out   logic          sticky: the memory ring has wrapped
+done_o            out   logic          sticky: the capture stopped on its
+                                       ``post_count`` and its flush ended
+trig_addr_o       out   [31:0]         byte address of the trigger record
+trig_addr_valid_o out   logic          ``trig_addr_o`` holds (its burst was
+                                       acknowledged OKAY)
+stray_cnt_o       out   [15:0]         clock edges seen while chip select was
+                                       inactive since the last arm (or reset),
+                                       saturating at 65,535 (section 4.5)
+================= ===== ============== =============================================
+
+``trig_o`` to ``trig_addr_valid_o`` have exactly the meanings of the
+odeon-trig ports of the same names (``doc/spec.rst`` sections 1.2, 5.3, 7, 8):
+they come from the same units. ``cfg_i``, ``cfg_apply_i`` and ``arm_i`` are
+synchronous to ``clk_i``. Sticky flags and ``stray_cnt_o`` clear when an arm
+takes effect.
+
+1.3 Conventions
+---------------
+
+As in ``doc/spec.rst`` 1.3: every unit is registered, a "cycle" is one
+``clk_i`` period, a value "in cycle n" is what a flop holds between rising
+edges n and n+1, and every rule below is stated per cycle so that a
+cycle-based model reproduces the RTL bit for bit. T is the ``clk_i`` period
+(20 ns). "The conditioned lines" ``sclk``, ``cs``, ``mosi``, ``miso`` are the
+filter outputs (section 3); with the filter off they are the synchronizer
+outputs themselves. The sampling and launch edges are the SPI terms: data is
+sampled on the sampling edge and changed on the launch edge.
+
+1.4 Integration rules
+---------------------
+
+* ``rst_ni``, ``cfg_i``, ``cfg_apply_i``, ``arm_i``, the AXI slave, the
+  ring base and size and the 2^40 time base: as ``doc/spec.rst`` 1.4.
+* The four bus lines are asynchronous. An unused ``miso_i`` is tied to a
+  constant. A transfer starts only on an assertion edge of chip select
+  (section 4.2), so a bus without chip select cannot be decoded: ``cs_ni``
+  must be the bus's own chip select, never tied to its active level.
+* The bus meets the timing of section 8 for error-free decoding: SCLK phases,
+  clock-to-data skew, chip-select setup, hold and inactive time.
+
+2. Configuration
+================
+
+``os_cfg_t`` is ``{bus, glb}``: ``bus`` is ``os_bus_cfg_t`` (below), ``glb``
+is ``ot_pkg::glb_cfg_t``, exactly odeon-trig's global part (``doc/spec.rst``
+2.2: ring base and size, pre-trigger depth, trigger mode, flush timeout,
+post-trigger count, trigger count, and whatever that type holds), used by
+the shared units only.
+
+2.1 Bus fields (``os_bus_cfg_t``)
+---------------------------------
+
+Declared in this order in ``os_pkg`` (first field = most significant bits of
+the packed struct).
+
+=============== ======= ========= ==================================================
+field           width   reset     meaning and out-of-range handling
+=============== ======= ========= ==================================================
+enable          1       0         0: decoder held idle: no words, no records, no
+                                  triggers, no stray count
+mode            2       0         SPI mode: bit 1 CPOL, bit 0 CPHA. Sampling edge
+                                  of ``sclk``: rising in modes 0 and 3, falling in
+                                  modes 1 and 2
+cs_pol          1       0         0: chip select active low, 1: active high
+lsb_first       1       0         0: MSB first, 1: LSB first
+width           5       8         word width 4..16; below 4 reads as 4, above 16
+                                  as 16
+filter_len      4       0         line filter length L in clocks, 0: off
+                                  (section 3.2); one setting for all four lines
+rec_lines       2       BOTH      records per word: 0 BOTH (MOSI then MISO),
+                                  1 MOSI only, 2 MISO only; 3 reads as BOTH
+pat_len         3       0         0..4 words in the pattern sequence, 0: no
+                                  pattern trigger; 5..7 read as 4
+pat_mosi[0..3]  4 x 16  0         MOSI pattern words, [0] first in time
+mask_mosi[0..3] 4 x 16  0         1 = compare this MOSI bit
+pat_miso[0..3]  4 x 16  0         MISO pattern words, [0] first in time
+mask_miso[0..3] 4 x 16  0         1 = compare this MISO bit
+trig_partial_en 1       0         a partial word fires a trigger
+trig_word_n     8       0         the n-th full word of a transfer fires a
+                                  trigger (n = 1..255), 0: off
+=============== ======= ========= ==================================================
+
+Pattern element i is a pair (MOSI word, MISO word), each under its own mask:
+a pattern "on MOSI" has MISO masks 0, "on MISO" has MOSI masks 0, "on both
+together" has both. Mask and pattern bits at and above ``width`` are never
+compared.
+
+**Clamp.** Applied when the bus part is adopted, so the active copy holds
+legal values only: ``width`` mapped into 4..16, ``pat_len`` 5..7 to 4,
+``rec_lines`` 3 to 0; every other field copied as it is (pattern and mask
+bits at and above ``width`` included).
+
+2.2 When a change takes effect
+------------------------------
+
+``cfg_apply_i`` high in cycle *a* copies all of ``cfg_i`` into the pending
+copy of ``os_cfg_shadow`` at the end of cycle *a* and sets the pending flag
+``pend``. A later apply before adoption replaces the pending copy (the latest
+apply wins); an apply in an adoption cycle leaves the flag set.
+
+The bus part is **adopted** only while chip select is inactive. The decoder
+is at an **idle point** in a cycle in which it is disabled, or it is in IDLE
+and no transfer starts in this cycle (section 4.2)::
+
+    idle   = !enable | (state == IDLE & !start)
+    same   = clamp(pending.bus) == active bus copy, every field and bit
+    adopt  = pend & (idle | same)      the flag clears at the end of the cycle
+    change = adopt & !same             the active copy loads clamp(pending.bus)
+
+The new settings are used from the cycle after ``change``. A transfer in
+progress finishes under the old settings; an idle decoder runs on the new
+settings from cycle *a+2*. A changing adoption clears the decoder's word
+state and the trigger history (they are already clear in IDLE, so nothing is
+lost). An unchanged adoption (``same``) happens in any state and touches
+nothing but the flag, so an apply that changes only the global part never
+disturbs a transfer.
+
+Because a transfer starts only on an assertion edge of ``cs`` judged under
+the settings of the current cycle (section 4.2), a change of ``cs_pol`` on a
+steady line starts no transfer. A change of ``filter_len`` may make a line
+change that was still inside the filter appear up to the old length earlier.
+
+The global part is taken from the pending copy when an arm takes effect
+(``doc/spec.rst`` 7.2) and held until the next one.
+
+3. Line conditioning
+====================
+
+3.1 Synchronizer (``ot_sync_2ff``)
+----------------------------------
+
+One ``ot_sync_2ff`` of WIDTH 4 (bit 0 ``sclk_i``, 1 ``cs_ni``, 2 ``mosi_i``,
+3 ``miso_i``), all flops reset to 1. The synchronized value in cycle n is the
+line as sampled by the rising edge two edges earlier (``TsSyncLatency`` = 2).
+Nothing else reads the raw lines.
+
+3.2 Line filter (``os_line_filter``), one per line
+--------------------------------------------------
+
+``out`` (reset 1) and ``cnt`` (4 bits, reset 0). With L = ``filter_len`` of
+the active copy, per cycle, with ``sync`` the synchronized line::
+
+    L == 0:   line_o = sync;  out <= sync;  cnt <= 0
+    L >= 1:   line_o = out
+              if sync == out:        cnt <= 0
+              elif cnt >= L - 1:     out <= sync; cnt <= 0
+              else:                  cnt <= cnt + 1
+
+So with L >= 1 a new level passes once it has been seen on L consecutive
+cycles, and then shows exactly L cycles after it first appeared on ``sync``;
+both edges of an accepted pulse are delayed alike, so an accepted pulse keeps
+its width. A pulse of fewer than L cycles on ``sync`` never reaches
+``line_o``. L = 1 removes nothing and only delays by one cycle; L = 2 is the
+shortest filter that removes a one-sample spike. The four lines share L, so
+their relative timing is unchanged by the filter.
+
+4. Decoder (``os_decoder``) and lanes (``os_lane``)
+===================================================
+
+4.1 Edges and chip select
+-------------------------
+
+The decoder keeps ``sclk_prev`` and ``cs_prev`` (flops of the conditioned
+``sclk`` and ``cs``, updated every cycle, reset 1). Per cycle, under the
+active settings::
+
+    edge     = sclk != sclk_prev
+    samp     = edge & (sclk == (mode == 0 | mode == 3))
+    act      = (cs == cs_pol)
+    act_prev = (cs_prev == cs_pol)
+
+4.2 States and per-cycle rules
+------------------------------
+
+Two states, IDLE (reset) and ACTIVE (in a transfer). ``k`` (``bit_cnt``, 4
+bits, reset 0) is the number of bits of the current word received so far,
+``wnum`` (8 bits, reset 0) the number of full words completed in this
+transfer, saturating at 255. W = ``width``.
+
+::
+
+    start     = enable & state == IDLE & act & !act_prev      CS assertion edge
+    in_xfer   = start | (state == ACTIVE & act)
+    release   = state == ACTIVE & !act                        CS release
+    bit       = in_xfer & samp                                a bit is sampled
+    full      = bit & (k == W - 1)                            word complete
+    partial   = release & (k != 0)                            partial word
+    word_clr  = full | release | change                       lanes clear
+    xfer_clr  = release | change                              history clears
+
+    state  <= start ? ACTIVE : release ? IDLE : state
+    k      <= word_clr ? 0 : bit ? k + 1 : k
+    wnum   <= xfer_clr ? 0 : full ? min(wnum + 1, 255) : wnum
+
+* A transfer starts only on an assertion edge: an enabled decoder that finds
+  chip select already active (after reset, enable or a polarity change) waits
+  for a release and a new assertion. Edges in the start cycle are decoded.
+* A transfer ends in the first cycle in which ``cs`` is inactive; edges in
+  that cycle are not decoded (they are stray, section 4.5).
+* ``change`` (section 2.2) comes only in IDLE, so it never meets ``start``.
+  ``enable`` changes only by adoption, so ACTIVE is always enabled.
+* Words longer than W continue as successive words: after ``full`` the next
+  bit begins a new word in the same transfer.
+
+4.3 Bit placement, lanes
+------------------------
+
+Bit k of a word (k = 0 first in time) is placed at index::
+
+    idx = lsb_first ? k : W - 1 - k
+
+so a full word's ``data`` is its numeric value. A partial word keeps its k
+bits where they would be in a full word; the bits not received and the bits
+at and above W are 0.
+
+Each ``os_lane`` (one for MOSI, one for MISO) holds ``data`` (16 bits, reset
+0) and ``run[0..3]`` (reset 1: the current word still matches pattern element
+i in every bit so far). Per cycle, with ``line`` the conditioned data line::
+
+    ok[i]    = !mask[i][idx] | (line == pat[i][idx])
+    data_o   = bit ? data | (line << idx) : data       combinational
+    match[i] = run[i] & (!bit | ok[i])                 combinational
+    data    <= word_clr ? 0  : bit ? data_o  : data
+    run     <= word_clr ? '1 : bit ? match   : run
+
+``data_o`` and ``match`` in a cycle with ``full`` or ``partial`` are the
+completed word and its match against each element. The data bit sampled is
+the conditioned line in the same cycle as the sampling edge on the
+conditioned ``sclk`` (section 8 derives the timing this needs).
+
+4.4 Timestamp and the arm window
+--------------------------------
+
+A word's timestamp names the first sampling edge of the word: in the cycle
+of its first bit (``bit & k == 0``) the decoder latches::
+
+    ts_word <= (ts - C) mod 2^40,     C = TsSyncLatency + L = 2 + filter_len
+
+with ``ts`` the controller's time base. It therefore equals ``ts`` in the
+cycle at whose end ``sclk_i`` was first sampled at its new level (for an edge
+that passed the filter on its first try), to one clock. The record keeps
+bits 34:0 (section 6).
+
+**Words across an arm.** A capture keeps only words whose first sampling
+edge came after the arm (in the new time base). The decoder has a window
+counter ``win`` (5 bits, reset 0)::
+
+    win  <= arm_start ? C : (win != 0 ? win - 1 : 0)
+    window = arm_start | (win != 0)       the arm cycle and the C cycles after it
+
+(with C = 2 this is the controller's ``ts_clear``). A flop ``stale`` marks
+the current word::
+
+    word_stale = (bit & k == 0) ? window : (stale | window)
+    stale     <= word_clr ? 0 : (bit | k != 0) ? word_stale : stale
+
+A word completing with ``word_stale`` set is **stale**: it gives no record
+and no hit (so no trigger event). It still counts as a word of the bus: it
+moves ``wnum``, the pattern history and the stray flag like any other word.
+
+4.5 Stray clock edges
+---------------------
+
+A **stray edge** is a cycle with ``enable & edge & !act``: any ``sclk`` edge
+(either direction) while chip select is inactive, in either state, the
+release cycle included. Stray edges are not decoded. They are counted and
+flagged:
+
+* ``stray_cnt_o`` (16 bits, reset 0): ``0`` at the end of the cycle in
+  which an arm takes effect (a stray edge in that cycle is not counted),
+  else ``+1`` per stray edge, saturating at 65,535.
+* ``stray_pend`` (flop, reset 0): ``stray_pend <= stray_edge | (stray_pend &
+  !(word done & sof))``. The first word of the next transfer that completes
+  (section 4.6) carries ``stray = stray_pend`` (the value before its cycle)
+  in its records. So the flag means "stray edges were seen between the
+  previous transfer's first word and this transfer's first word".
+
+4.6 Word outputs
+----------------
+
+In a cycle with ``full`` or ``partial`` (a word is **done**), the decoder
+gives, combinationally:
+
+======== ==============================================================
+output   value
+======== ==============================================================
+ts       ``ts_word`` (section 4.4)
+count    bits received minus 1: ``W - 1`` for a full word, ``k - 1`` for a
+         partial one (4 bits: 0..15 = 1..16 bits)
+partial  the word is partial
+sof      first word of its transfer: ``wnum == 0``
+stray    ``stray_pend``
+stale    ``word_stale``
+valid    done & !stale: the packer takes the word
+======== ==============================================================
+
+5. Trigger (``os_trig_match``)
+==============================
+
+5.1 Conditions
+--------------
+
+With ``m[i] = match_mosi[i] & match_miso[i]`` (both lanes' running match of
+the word completing now against element i) and Lp = ``pat_len`` (clamped),
+the matcher keeps ``prog[0..2]`` (reset 0): ``prog[j]`` = the last j+1 full
+words of this transfer matched elements 0..j, the newest one element j.
+
+::
+
+    pat_hit  = full & Lp != 0 & (Lp == 1 ? m[0] : prog[Lp-2] & m[Lp-1])
+    nth_hit  = full & trig_word_n != 0 & wnum == trig_word_n - 1
+    part_hit = partial & trig_partial_en
+    hit      = (pat_hit | nth_hit | part_hit) & !word_stale
+    trigger  = hit & fire                      the word's record bit 55
+
+    prog <= xfer_clr ? 0 : full ? {prog[1] & m[2], prog[0] & m[1], m[0]} : prog
+
+Occurrences may overlap (with pattern A A and words A A A, the second and
+third words both hit). Patterns match full words only; a partial word never
+moves the history. The history clears at both chip-select edges (at release
+and by a changing adoption; a transfer therefore starts with an empty
+history): words of different transfers are separate transactions, and a
+sequence that spans a release would depend on what another master or device
+did in between. ``hit`` goes to the controller's ``hit_i`` (N_CH = 1); the
+controller gates it with ``capture``, counts events and fires exactly as in
+``doc/spec.rst`` 5.3, and ``fire`` is its ``fire_o``.
+
+5.2 Latency
+-----------
+
+The word-done cycle is the cycle in which the conditioned ``sclk`` shows the
+sampling edge of the word's last bit (for a partial word: the cycle in which
+the conditioned ``cs`` shows the release). ``hit`` is combinational in that
+cycle, from flops and the conditioned lines; the controller registers
+``trig_o``. So ``trig_o`` rises **exactly one clock after the word-done
+cycle**, for every mode, width, bit order, pattern length, mask, the n-th
+word and the partial word::
+
+    clk        _|~|_|~|_|~|_|~|_|~|_
+    sclk(sync) ___|~~~~~~~~~~~~~~~~~~     sampling edge of the last bit (mode 0)
+    full, hit  ___|~~~|_____________      (combinational, same cycle)
+    trig_o     _______|~~~~~~~~~~~~~      (LEVEL) or one cycle (PULSE)
+
+With the filter off the conditioned ``sclk`` is the synchronized clock: one
+clock after the sampling edge as seen on the synchronized clock, against the
+requirement's limit of 3. With a filter of length L the conditioned line is L
+cycles behind the synchronized one, so the delay from the synchronized edge is
+1 + L clocks (within 3 for L <= 2); from the filtered edge it stays 1.
+
+6. Records
+==========
+
+6.1 Layout
+----------
+
+64 bits, one AXI beat, little-endian in memory. Bits 55, 56 and 60:58 are at
+the positions of odeon-trig's records (``doc/spec.rst`` 6.1): the shared
+buffer writes ``lost`` and ``lost_count`` and reads ``trigger``, the writer
+reads ``trigger``.
+
+======= ============ ===========================================================
+bits    field        meaning
+======= ============ ===========================================================
+34:0    timestamp    ``ts_word`` bits 34:0: clock count of the word's first
+                     sampling edge since arm, modulo 2^35 (section 4.4)
+50:35   data         the word, bits at index ``idx`` (section 4.3); unused 0
+54:51   count        bits received minus 1 (full word: ``width - 1``)
+55      trigger      the word's hit was part of a firing event; only in the
+                     first record of the word
+56      lost         one or more records were dropped just before this one
+57      line         0 MOSI, 1 MISO
+60:58   lost_count   records dropped before this one, saturating at 7
+61      partial      chip select was released before the word was complete
+62      sof          first word of its transfer
+63      stray        stray clock edges came before this transfer (section 4.5)
+======= ============ ===========================================================
+
+A 40-bit timestamp does not fit beside 16 data bits and the SPI fields, so
+the record keeps 35 bits: it wraps after 2^35 clocks (687 s at 50 MHz).
+Records are in timestamp order (one bus), and a reader recovers the full time
+by adding 2^35 each time a timestamp is smaller than the previous one, which
+is exact while consecutive words are less than 2^35 clocks apart.
+
+6.2 Packer (``os_rec_pack``)
+----------------------------
+
+The packer holds one word (``os_word_t``: ts, MOSI and MISO data, count,
+partial, sof, stray, trigger) with its ``capt`` bit and a two-bit set of
+records still to push, ``todo = {miso, mosi}``, all reset 0.
+
+* In a cycle with ``word_valid``: at its end the word loads, ``capt`` loads
+  the controller's ``capture`` of this cycle, and ``todo`` loads from the
+  active ``rec_lines``: BOTH ``11``, MOSI ``01``, MISO ``10``.
+* In a cycle with ``todo != 0``: ``push`` is 1 and the record of the lowest
+  set bit (MOSI before MISO) is pushed; that bit clears at the end of the
+  cycle (a ``word_valid`` in the same cycle reloads ``todo`` instead). A
+  flop ``first`` (reset 0) sets when a word loads and clears at the end of a
+  cycle with ``push`` and no load. The record's ``trigger`` is the word's
+  ``trigger`` when ``first`` is 1 (the word's first record), else 0; ``partial``,
+  ``sof``, ``stray``, ``count``, timestamp are the word's in both records;
+  ``lost`` and ``lost_count`` are 0 (the buffer fills them in).
+* ``push_capt = push & capt``; ``inflight = capt & (todo != 0)``.
+
+Words are done at least two cycles apart (a full word needs W >= 4 sampling
+edges, and sampling edges on ``sclk`` are at least two cycles apart; a
+partial word needs a release, a new assertion and a bit), so the second
+record of a word is pushed in the cycle in which the next word can load at
+the earliest: the packer never stalls the decoder and drops nothing
+(asserted). So the records of a word are in the buffer in the two cycles
+after it is done, and a captured word is seen in flight by the controller
+(``inflight`` or ``push_capt``) in every cycle from the one after it is done
+until its records are in the buffer.
+
+7. Capture path (shared units)
+==============================
+
+``ot_rec_ring``, ``ot_capture_ctrl`` (N_CH = 1) and ``ot_axi_writer`` work
+exactly as ``doc/spec.rst`` sections 7 and 8 state, with these connections:
+
+=================== ===========================================================
+shared port         driven by
+=================== ===========================================================
+ctrl ``hit_i[0]``   ``os_trig_match.hit_o``
+ctrl ``inflight_i`` ``os_rec_pack.inflight_o``
+ctrl / ring         ``os_rec_pack.push_capt_o``
+``push_capt_i``
+ring ``push_i``,    ``os_rec_pack.push_o``, ``push_rec_o`` (an ``os_rec_t``
+``push_rec_i``      passed as ``ot_pkg::rec_t``: the same 64 bits)
+ctrl ``glb_cfg_i``  the pending copy's ``glb``
+=================== ===========================================================
+
+So the arm, trigger modes, the n-th trigger event (``trig_count``), the
+post-trigger count, the trigger record and address, the flush after a
+disarm, drops with ``lost``, and bus errors behave as in odeon-trig, with
+"frame" read as "word" and "stop strobe" as "word done". The capture
+controller's ``ts_clear`` covers only C = 2; the decoder's own window
+(section 4.4) covers C = 2 + L, so no stored timestamp precedes its arm.
+
+8. Bus timing and the SCLK limit
+================================
+
+Terms: T the clock period (20 ns); H the shortest SCLK phase (high or low)
+at the pins; d the delay from a launch edge of SCLK to the data change on
+MOSI or MISO at the pins (negative: the data changes first); m = 2 ns, the
+allowance for the synchronizer's sampling window and clock jitter. A line
+change is seen by the first clock edge after it, or, within m of that edge,
+possibly by the next one.
+
+**Data.** All four lines pass the same synchronizer and filter, so the data
+bit is the data line as sampled by the same clock edge that first sampled
+SCLK at its new level: that sample is taken between 0 and T + m after the
+sampling edge. The bit held there lasts from the launch edge before the
+sampling edge (one phase earlier, plus d) to the launch edge after it (one
+phase later, plus d). Both must hold:
+
+* the sample comes before the next launch: T + m <= H + d, so d >= -(H - T - m);
+* the data has settled before the sampling edge: d <= H - m.
+
+**SCLK phases.** With the filter off, a phase of at least T + m is always
+seen. With L >= 1 a phase must be seen on L consecutive samples to pass the
+filter: at least L * T + m. Each data bit lasts two phases, so it passes
+whenever SCLK does.
+
+**Chip select.** Setup (assertion to the first SCLK edge) and hold (last SCLK
+edge to release) at least T + m, so that the first edge is seen in a cycle
+with ``cs`` active and the last one before the release; each CS level lasts
+at least max(T, L * T) + m.
+
+At 50% duty, SCLK's limit is the frequency whose half period meets these
+rules with room for the skew; the target figure sets it at two clocks per
+phase with the filter off:
+
+============ ============== =============== =================================
+filter_len   SCLK max       shortest phase  legal clock-to-data skew d
+============ ============== =============== =================================
+0 (off), 1   12.5 MHz       40 ns (2T)      -18 ns .. +38 ns
+2            8.33 MHz       60 ns (3T)      -38 ns .. +58 ns
+3            6.25 MHz       80 ns (4T)      -58 ns .. +78 ns
+L >= 2       50/(2(L+1))    (L+1) T         -(L T - m) .. +((L+1) T - m)
+             MHz
+15           1.5625 MHz     320 ns          -298 ns .. +318 ns
+============ ============== =============== =================================
+
+(Rule: H = max(2, L+1) T; skew range -(H - T - m) .. H - m.) At 12.5 MHz
+the **worst legal skew** is therefore d = -18 ns (data changes 18 ns before
+the launch edge) and d = +38 ns (2 ns before the sampling edge). Above these
+limits bits may be wrong; the decoder never fails in any other way (section
+9). The filter removes pulses shorter than (L - 1) T - m and always passes
+pulses of at least L T + m.
+
+9. Bad input
+============
+
+================================ ========================================== =============
+input                            behaviour                                  where
+================================ ========================================== =============
+SCLK edges while CS inactive     not decoded; counted (``stray_cnt_o``),    decoder
+                                 flagged on the next transfer's first word
+CS released mid-word             partial record: count, ``partial``;        decoder
+                                 trigger if ``trig_partial_en``
+CS glitch                        ends / starts a transfer (history clears); decoder,
+                                 removed by a filter longer than it         filter
+SCLK or data glitch              a wrong or extra bit; removed by a filter  filter
+                                 longer than it
+CS active at enable, reset or    no transfer until a release and a new      decoder
+polarity change                  assertion edge
+SCLK faster than section 8       bits may be wrong; words still complete    decoder
+                                 on their edge count
+width outside 4..16, pat_len > 4 clamped; ``rec_lines`` 3 is BOTH           configuration
+memory backpressure, bus errors, as ``doc/spec.rst`` section 9              shared units
+short ring, too few events
+reset in operation               every unit returns to its reset state      all
+================================ ========================================== =============
+
+10. Invariants
+==============
+
+* A bus setting changes only while no transfer is in progress.
+* A word is done at most once every two cycles; the packer never holds more
+  than one word.
+* Every word record has ``count <= width - 1``; ``partial`` implies
+  ``count < width - 1``; ``stray`` implies ``sof``.
+* Only the first record of a word carries ``trigger``.
+* No stored record has a first sampling edge before its capture's arm.
+* Records reach memory in timestamp order (modulo 2^35).
+* ``trig_o`` rises only one clock after a word-done cycle with ``hit``.
+
+11. Targets and how they are measured
+=====================================
+
+======= ======================================================= =====================
+target  figure (the requirement's)                              measured by
+======= ======================================================= =====================
+S1      SCLK up to clk/4 (12.5 MHz) with the filter off: zero   2,000 random transfers
+        bit errors over 2,000 random transfers per mode, skew   per mode at d = -18 ns
+        at its worst legal value (section 8)                    and at d = +38 ns
+                                                                (``make test``)
+S2      ``trig_o`` no more than 3 clocks after the sampling     top-level test against
+        edge of the last bit of a matching word as seen on      the model's edge
+        the synchronized clock, the same for every mode, width  (``make test``)
+        and pattern: 1 clock (filter off)
+clock   50 MHz on sky130hd, slow and fast corners               the block's ``make
+                                                                synth`` with
+                                                                ``flow/spi``, once
+======= ======================================================= =====================
+
+12. Unit interfaces
+===================
+
+These port lists are binding: units and their tests are written from them.
+``os_bus_cfg_t``, ``os_cfg_t``, ``os_word_t``, ``os_rec_t`` are from
+``os_pkg``; ``glb_cfg_t``, ``rec_t`` from ``ot_pkg``. Every unit also has
+``clk_i`` and ``rst_ni``. Widths in brackets; one bit where none is given.
+``cfg_i`` of the SPI units is the active, clamped bus copy.
+
+``os_line_filter``
+  in ``line_i`` (synchronized), ``len_i[4]`` (``filter_len``); out
+  ``line_o`` (conditioned).
+
+``os_cfg_shadow #(type cfg_t = os_pkg::os_cfg_t)``
+  in ``cfg_i`` (``cfg_t``), ``apply_i``, ``idle_i`` (the decoder's
+  ``idle_o``); out ``pend_o``, ``adopt_o`` (the flag clears at the end of
+  this cycle, changed or not), ``change_o`` (the active copy loads, with a
+  difference), ``bus_cfg_o`` (``os_bus_cfg_t``, active, clamped; reset
+  ``OsBusCfgReset``), ``glb_cfg_o`` (``glb_cfg_t``, the pending copy's
+  ``glb``; reset ``GlbCfgReset``).
+
+``os_decoder``
+  in ``sclk_i``, ``cs_i`` (conditioned), ``cfg_i``, ``change_i``,
+  ``ts_i[40]``, ``arm_start_i`` (the controller's ``arm_start_o``);
+  out ``idle_o``, ``bit_o``, ``idx_o[4]``, ``word_clr_o``, ``xfer_clr_o``,
+  ``full_o``, ``partial_o``, ``stale_o`` (``word_stale``), ``wnum_o[8]``,
+  ``word_valid_o``, ``ts_o[40]``, ``count_o[4]``, ``sof_o``, ``stray_o``
+  (section 4.6, combinational, meaningful with ``full_o | partial_o``),
+  ``stray_edge_o`` (one cycle: a stray edge in this cycle),
+  ``stray_cnt_o[16]``.
+
+``os_lane``
+  in ``line_i`` (conditioned data line), ``pat_i[4][16]``, ``mask_i[4][16]``
+  (this line's pattern words and masks), ``bit_i``, ``idx_i[4]``,
+  ``clr_i`` (the decoder's ``word_clr_o``); out ``data_o[16]``,
+  ``match_o[4]`` (combinational, section 4.3).
+
+``os_trig_match``
+  in ``cfg_i``, ``clear_i`` (``xfer_clr_o``), ``full_i``, ``partial_i``,
+  ``stale_i``, ``wnum_i[8]``, ``mosi_match_i[4]``, ``miso_match_i[4]``,
+  ``fire_i`` (the controller's ``fire_o``); out ``hit_o`` (combinational),
+  ``trigger_o`` (``hit_o & fire_i``).
+
+``os_rec_pack``
+  in ``word_valid_i``, ``word_i`` (``os_word_t``), ``capture_i`` (the
+  controller's ``capture_o``), ``rec_lines_i[2]`` (active, clamped);
+  out ``push_o``, ``push_rec_o`` (``os_rec_t``, lost fields 0),
+  ``push_capt_o``, ``inflight_o`` (section 6.2; all from flops through the
+  record select).
+
+``odeon_spi #(PRE_DEPTH, BURST_LEN, MAX_OUTSTANDING, AW_ID, AW_CACHE, AW_PROT, type cfg_t, type axi_req_t, type axi_rsp_t)``
+  the ports of section 1.2.
+
+Shared units: as ``doc/spec.rst`` section 12, ``ot_capture_ctrl`` with
+N_CH = 1.
+
+13. Test plan
+=============
+
+Unit tests run each SPI unit alone against a Python model written from this
+document; top-level tests run ``odeon_spi`` with cocotbext-spi driving the
+bus where it fits (the bench adds chip-select glitches, partial words, stray
+edges and the skew of section 8), cocotbext-axi's AxiRam as memory (random
+ready stalls, injected SLVERR and DECERR), and sigrok-cli's SPI decoder on a
+VCD of the line samples as an independent check of the words in memory.
+Every random test has a fixed, named seed. Builds use random initial state
+and assertions on.
+
+============================== =========================================================
+cover point                    meaning
+============================== =========================================================
+cp_filter_off                  L = 0: output equals the synchronized line
+cp_filter_pulse_l_minus_1      a pulse of L-1 samples is removed (L = 2, 5, 15)
+cp_filter_pulse_l              a pulse of L samples passes, delayed by L, width kept
+cp_filter_len_change           filter_len changed while a line change is inside
+cp_mode_0_3                    all four modes, sampling edge per mode
+cp_width_4_16                  every width 4..16, and width 0..3, 17..31 clamped
+cp_msb_lsb                     MSB and LSB first, full and partial words
+cp_cs_pol                      active-low and active-high chip select
+cp_cs_active_at_enable         CS active when enabled: no transfer until re-assertion
+cp_cs_pol_change_steady        polarity change on a steady line starts nothing
+cp_long_transfer               transfer of several words: successive words, sof once
+cp_partial_word                CS released after 1..W-1 bits: count, partial, data
+cp_release_no_bits             release right after a full word: no partial record
+cp_edge_in_start_cycle         first SCLK edge in the CS assertion cycle is decoded
+cp_edge_in_release_cycle       SCLK edge in the release cycle is stray
+cp_stray_count                 stray edges counted, saturation, cleared at arm
+cp_stray_flag                  stray flag on the next transfer's first word only
+cp_cs_glitch                   CS glitch splits a transfer; history cleared
+cp_sclk_glitch_filtered        SCLK glitch removed by the filter, not at L = 0
+cp_rec_lines                   BOTH, MOSI only, MISO only, code 3
+cp_pattern_len_1_4             pattern lengths 1..4, masks, MOSI / MISO / both
+cp_pattern_overlap             overlapping occurrences
+cp_pattern_across_cs           a sequence split by a release does not hit
+cp_pattern_mask_above_width    mask bits at and above width ignored
+cp_nth_word                    n = 1, 2, 255; n-th word partial does not fire
+cp_partial_trigger             partial word fires with trig_partial_en
+cp_trigger_first_record        trigger bit only in the word's first record
+cp_word_across_arm             a word in progress at the arm is dropped whole
+cp_arm_window_filter           arm window C = 2 + L at L = 0 and L = 15
+cp_cfg_apply_in_transfer       apply during a transfer adopts after release
+cp_cfg_apply_same              unchanged bus part adopts at once, transfer untouched
+cp_words_two_cycles_apart      partial words two cycles apart, both lines recorded
+cp_ts_first_edge               timestamp = first sampling edge, every mode, L
+cp_s1_rate_skew                2,000 random transfers per mode at 12.5 MHz, d = -18 ns
+                               and +38 ns: zero bit errors (S1)
+cp_s2_trig_latency             trig_o one clock after the model's word-done cycle,
+                               every mode, width, pattern, n-th and partial (S2)
+cp_capture_path                pre-trigger depth, post_count, trig_count, trigger
+                               address, flush after a disarm, through odeon_spi
+cp_ring_full_drop              drop, lost and lost_count on SPI records
+cp_axi_err_halt                SLVERR and DECERR halt at a burst boundary
+cp_sigrok_match                sigrok-cli's SPI decoder agrees with memory
+cp_reset_in_operation          reset during transfers and bursts
+============================== =========================================================

@@ -1,0 +1,426 @@
+// odeon-spi top: SPI line conditioning, decoder, MOSI and MISO lanes,
+// trigger matcher, configuration shadow and record packer, with the shared
+// capture buffer, capture controller and AXI4 burst writer. Wiring and
+// elaboration-time parameter checks only.
+`include "ot_assert.svh"
+
+module odeon_spi
+  import ot_pkg::*;
+  import os_pkg::*;
+#(
+    parameter int unsigned PRE_DEPTH = PreDepthDefault,
+    parameter int unsigned BURST_LEN = BurstLenDefault,
+    parameter int unsigned MAX_OUTSTANDING = MaxOutstandingDefault,
+    parameter logic [AxiIdW-1:0] AW_ID = AwIdDefault,
+    parameter logic [3:0] AW_CACHE = AwCacheDefault,
+    parameter logic [2:0] AW_PROT = AwProtDefault,
+    parameter type cfg_t = os_pkg::os_cfg_t,
+    parameter type axi_req_t = ot_pkg::axi_req_t,
+    parameter type axi_rsp_t = ot_pkg::axi_rsp_t
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     sclk_i,
+    input  logic                     cs_ni,
+    input  logic                     mosi_i,
+    input  logic                     miso_i,
+    input  cfg_t                     cfg_i,
+    input  logic                     cfg_apply_i,
+    input  logic                     arm_i,
+    output logic                     trig_o,
+    output axi_req_t                 axi_req_o,
+    input  axi_rsp_t                 axi_rsp_i,
+    output logic     [ AxiAddrW-1:0] wr_ptr_o,
+    output logic                     ovf_o,
+    output logic                     bus_err_o,
+    output logic                     busy_o,
+    output logic                     wrap_o,
+    output logic                     done_o,
+    output logic     [ AxiAddrW-1:0] trig_addr_o,
+    output logic                     trig_addr_valid_o,
+    output logic     [StrayCntW-1:0] stray_cnt_o
+);
+
+  // Width of every buffer count and burst length.
+  localparam int unsigned PTR_W = $clog2(2 * PRE_DEPTH) + 1;
+  // The buffer is 2 x PRE_DEPTH records and must fit the on-chip array limit.
+  localparam int unsigned ArrayBitsMax = 4096;
+  // Synchronizer bit of each bus line.
+  localparam int unsigned LineSclk = 0;
+  localparam int unsigned LineCs = 1;
+  localparam int unsigned LineMosi = 2;
+  localparam int unsigned LineMiso = 3;
+  localparam int unsigned NLines = 4;
+
+  // --------------------------------------------------- elaboration checks
+  localparam bit PreDepthLegal = (PRE_DEPTH >= 1) && (2 * PRE_DEPTH * RecW <= ArrayBitsMax)
+                                 && ((PRE_DEPTH & (PRE_DEPTH - 1)) == 0);
+  localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= PRE_DEPTH)
+                                 && (BURST_LEN <= AxiMaxBurstLen);
+  localparam bit OutstandingLegal = (MAX_OUTSTANDING >= 1) && (MAX_OUTSTANDING <= 2);
+  localparam bit CfgLegal = $bits(cfg_t) == $bits(os_cfg_t);
+  localparam bit RecLegal = $bits(os_rec_t) == RecW;
+  localparam bit ParamsLegal = PreDepthLegal && BurstLenLegal && OutstandingLegal && CfgLegal
+                               && RecLegal;
+
+  if (!PreDepthLegal) begin : g_bad_pre_depth
+    $fatal(1, "odeon_spi: PRE_DEPTH must be a power of two, 1..32");
+  end
+  if (!BurstLenLegal) begin : g_bad_burst_len
+    $fatal(1, "odeon_spi: BURST_LEN must be 1..PRE_DEPTH and at most 256");
+  end
+  if (!OutstandingLegal) begin : g_bad_outstanding
+    $fatal(1, "odeon_spi: MAX_OUTSTANDING must be 1..2");
+  end
+  if (!CfgLegal) begin : g_bad_cfg
+    $fatal(1, "odeon_spi: cfg_t must be os_cfg_t");
+  end
+  if (!RecLegal) begin : g_bad_rec
+    $fatal(1, "odeon_spi: the SPI record must be one 64-bit beat");
+  end
+
+  // ------------------------------------------------------------- signals
+  logic        [  NLines-1:0] line_sync;
+  logic        [  NLines-1:0] line_cond;
+
+  os_bus_cfg_t                bus_cfg;
+  glb_cfg_t                   pend_glb;
+  logic                       pend;
+  logic                       adopt;
+  logic                       change;
+
+  logic                       dec_idle;
+  logic                       dec_bit;
+  logic        [    IdxW-1:0] dec_idx;
+  logic                       word_clr;
+  logic                       xfer_clr;
+  logic                       word_full;
+  logic                       word_partial;
+  logic                       word_stale;
+  logic        [WordNumW-1:0] wnum;
+  logic                       word_valid;
+  logic        [     TsW-1:0] word_ts;
+  logic        [    IdxW-1:0] word_count;
+  logic                       word_sof;
+  logic                       word_stray;
+  logic                       stray_edge;
+
+  logic        [   WordW-1:0] mosi_data;
+  logic        [   WordW-1:0] miso_data;
+  logic        [PatWords-1:0] mosi_match;
+  logic        [PatWords-1:0] miso_match;
+  logic                       hit;
+  logic                       word_trigger;
+  os_word_t                   word;
+
+  logic                       push;
+  os_rec_t                    push_rec;
+  logic                       push_capt;
+  logic                       inflight;
+
+  logic        [     TsW-1:0] ts;
+  cap_state_e                 cap_state;
+  logic                       arm_start;
+  logic                       ts_clear;
+  glb_cfg_t                   glb_cfg;
+  logic                       store;
+  logic                       pretrig;
+  logic                       drain;
+  logic                       flush;
+  logic                       capture;
+  logic                       fire;
+  logic                       flush_capt;
+  logic        [AxiAddrW-1:0] ring_base;
+  logic                       stored;
+  logic                       stored_trig;
+  logic                       dropped_trig;
+  logic                       trig_lost;
+
+  logic        [   PTR_W-1:0] avail;
+  logic        [   PTR_W-1:0] held;
+  logic        [    RecW-1:0] rd_data;
+  logic                       ring_empty;
+  logic                       rd_en;
+  logic                       commit;
+  logic        [   PTR_W-1:0] commit_len;
+  logic                       wr_idle;
+  logic                       wr_bus_err;
+
+  // The state, held count, pending flag, adoption strobe and stray strobe
+  // are for tests and debug only; the controller uses its own latched trigger
+  // mode and counts, the writer takes the ring base from the controller, and
+  // the decoder's window replaces ts_clear for SPI words.
+  logic                       unused_status;
+  assign unused_status = ^{cap_state, held, pend, adopt, stray_edge, ts_clear,
+                           glb_cfg.trig_mode, glb_cfg.ring_base, glb_cfg.post_count,
+                           glb_cfg.trig_count};
+
+  // ---------------------------------------------------- line conditioning
+  ot_sync_2ff #(
+      .WIDTH      (NLines),
+      .RESET_VALUE('1)
+  ) u_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({miso_i, mosi_i, cs_ni, sclk_i}),
+      .q_o   (line_sync)
+  );
+
+  for (genvar line = 0; line < NLines; line++) begin : g_filter
+    os_line_filter u_filter (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .line_i(line_sync[line]),
+        .len_i (bus_cfg.filter_len),
+        .line_o(line_cond[line])
+    );
+  end
+
+  // ------------------------------------------------------- configuration
+  os_cfg_shadow #(
+      .cfg_t(cfg_t)
+  ) u_cfg_shadow (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .cfg_i    (cfg_i),
+      .apply_i  (cfg_apply_i),
+      .idle_i   (dec_idle),
+      .pend_o   (pend),
+      .adopt_o  (adopt),
+      .change_o (change),
+      .bus_cfg_o(bus_cfg),
+      .glb_cfg_o(pend_glb)
+  );
+
+  // ------------------------------------------------ decoder, lanes, match
+  os_decoder u_decoder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sclk_i      (line_cond[LineSclk]),
+      .cs_i        (line_cond[LineCs]),
+      .cfg_i       (bus_cfg),
+      .change_i    (change),
+      .ts_i        (ts),
+      .arm_start_i (arm_start),
+      .idle_o      (dec_idle),
+      .bit_o       (dec_bit),
+      .idx_o       (dec_idx),
+      .word_clr_o  (word_clr),
+      .xfer_clr_o  (xfer_clr),
+      .full_o      (word_full),
+      .partial_o   (word_partial),
+      .stale_o     (word_stale),
+      .wnum_o      (wnum),
+      .word_valid_o(word_valid),
+      .ts_o        (word_ts),
+      .count_o     (word_count),
+      .sof_o       (word_sof),
+      .stray_o     (word_stray),
+      .stray_edge_o(stray_edge),
+      .stray_cnt_o (stray_cnt_o)
+  );
+
+  os_lane u_lane_mosi (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .line_i (line_cond[LineMosi]),
+      .pat_i  (bus_cfg.pat_mosi),
+      .mask_i (bus_cfg.mask_mosi),
+      .bit_i  (dec_bit),
+      .idx_i  (dec_idx),
+      .clr_i  (word_clr),
+      .data_o (mosi_data),
+      .match_o(mosi_match)
+  );
+
+  os_lane u_lane_miso (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .line_i (line_cond[LineMiso]),
+      .pat_i  (bus_cfg.pat_miso),
+      .mask_i (bus_cfg.mask_miso),
+      .bit_i  (dec_bit),
+      .idx_i  (dec_idx),
+      .clr_i  (word_clr),
+      .data_o (miso_data),
+      .match_o(miso_match)
+  );
+
+  os_trig_match u_trig_match (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cfg_i       (bus_cfg),
+      .clear_i     (xfer_clr),
+      .full_i      (word_full),
+      .partial_i   (word_partial),
+      .stale_i     (word_stale),
+      .wnum_i      (wnum),
+      .mosi_match_i(mosi_match),
+      .miso_match_i(miso_match),
+      .fire_i      (fire),
+      .hit_o       (hit),
+      .trigger_o   (word_trigger)
+  );
+
+  // ------------------------------------------------------ records, buffer
+  always_comb begin
+    word         = '0;
+    word.ts      = word_ts;
+    word.mosi    = mosi_data;
+    word.miso    = miso_data;
+    word.count   = word_count;
+    word.partial = word_partial;
+    word.sof     = word_sof;
+    word.stray   = word_stray;
+    word.trigger = word_trigger;
+  end
+
+  os_rec_pack u_rec_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .word_valid_i(word_valid),
+      .word_i      (word),
+      .capture_i   (capture),
+      .rec_lines_i (bus_cfg.rec_lines),
+      .push_o      (push),
+      .push_rec_o  (push_rec),
+      .push_capt_o (push_capt),
+      .inflight_o  (inflight)
+  );
+
+  // The SPI record has the shared fields at the shared positions, so the
+  // buffer takes it as its own record type.
+  ot_rec_ring #(
+      .PRE_DEPTH(PRE_DEPTH)
+  ) u_rec_ring (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (arm_start),
+      .store_i       (store),
+      .pretrig_i     (pretrig),
+      .pre_depth_i   (glb_cfg.pre_depth),
+      .push_i        (push),
+      .push_rec_i    (rec_t'(push_rec)),
+      .rd_en_i       (rd_en),
+      .commit_i      (commit),
+      .commit_len_i  (commit_len),
+      .push_capt_i   (push_capt),
+      .flush_capt_i  (flush_capt),
+      .avail_o       (avail),
+      .held_o        (held),
+      .rd_data_o     (rd_data),
+      .empty_o       (ring_empty),
+      .ovf_o         (ovf_o),
+      .stored_o      (stored),
+      .stored_trig_o (stored_trig),
+      .dropped_trig_o(dropped_trig)
+  );
+
+  // ---------------------------------------------------------- controller
+  ot_capture_ctrl #(
+      .N_CH(1)
+  ) u_capture_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .arm_i         (arm_i),
+      .hit_i         (hit),
+      .glb_cfg_i     (pend_glb),
+      .wr_idle_i     (wr_idle),
+      .ring_empty_i  (ring_empty),
+      .bus_err_i     (wr_bus_err),
+      .inflight_i    (inflight),
+      .push_capt_i   (push_capt),
+      .stored_i      (stored),
+      .stored_trig_i (stored_trig),
+      .dropped_trig_i(dropped_trig),
+      .ts_o          (ts),
+      .trig_o        (trig_o),
+      .state_o       (cap_state),
+      .arm_start_o   (arm_start),
+      .ts_clear_o    (ts_clear),
+      .glb_cfg_o     (glb_cfg),
+      .store_o       (store),
+      .pretrig_o     (pretrig),
+      .drain_o       (drain),
+      .flush_o       (flush),
+      .busy_o        (busy_o),
+      .capture_o     (capture),
+      .fire_o        (fire),
+      .flush_capt_o  (flush_capt),
+      .done_o        (done_o),
+      .ring_base_o   (ring_base),
+      .trig_lost_o   (trig_lost)
+  );
+
+  // -------------------------------------------------------------- writer
+  ot_axi_writer #(
+      .BURST_LEN      (BURST_LEN),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .PTR_W          (PTR_W),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT),
+      .axi_req_t      (axi_req_t),
+      .axi_rsp_t      (axi_rsp_t)
+  ) u_axi_writer (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (arm_start),
+      .ring_base_i      (ring_base),
+      .ring_size_i      (glb_cfg.ring_size),
+      .flush_timeout_i  (glb_cfg.flush_timeout),
+      .drain_i          (drain),
+      .flush_i          (flush),
+      .avail_i          (avail),
+      .rd_data_i        (rd_data),
+      .axi_rsp_i        (axi_rsp_i),
+      .trig_lost_i      (trig_lost),
+      .rd_en_o          (rd_en),
+      .commit_o         (commit),
+      .commit_len_o     (commit_len),
+      .axi_req_o        (axi_req_o),
+      .wr_ptr_o         (wr_ptr_o),
+      .bus_err_o        (wr_bus_err),
+      .wrap_o           (wrap_o),
+      .idle_o           (wr_idle),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o)
+  );
+
+  assign bus_err_o = wr_bus_err;
+
+`ifndef SYNTHESIS
+  // The checks above are warnings in Verilator, which a build with -Wno-fatal
+  // passes; this stops such a simulation at time 0.
+  initial begin
+    assert (ParamsLegal)
+    else $fatal(1, "odeon_spi: illegal parameter set");
+  end
+
+  // The shared fields of the SPI record sit where the shared units read and
+  // write them: one probe record per field, checked against odeon-trig's.
+  localparam os_rec_t ProbeTrigger = '{trigger: 1'b1, default: '0};
+  localparam os_rec_t ProbeLost = '{lost: 1'b1, default: '0};
+  localparam os_rec_t ProbeLostCount = '{lost_count: '1, default: '0};
+  localparam rec_t SharedTrigger = '{trigger: 1'b1, default: '0};
+  localparam rec_t SharedLost = '{lost: 1'b1, default: '0};
+  localparam rec_t SharedLostCount = '{lost_count: '1, default: '0};
+  initial begin
+    assert (RecW'(ProbeTrigger) == RecW'(SharedTrigger) && RecW'(ProbeLost) == RecW'(SharedLost)
+            && RecW'(ProbeLostCount) == RecW'(SharedLostCount)
+            && OsRecTriggerBit == ot_pkg::RecTriggerBit && OsRecLostBit == ot_pkg::RecLostBit
+            && OsRecLostCountLsb == ot_pkg::RecLostCountLsb)
+    else $fatal(1, "odeon_spi: record fields off the shared positions");
+  end
+
+  `OT_ASSERT(a_rd_only_avail, rd_en |-> (avail != '0))
+  `OT_ASSERT(a_arm_while_idle, arm_start |-> wr_idle)
+  `OT_ASSERT(a_busy_while_bursts, !wr_idle |-> busy_o)
+  // Bus settings change only outside a transfer, and a trigger bit is set
+  // only on a word whose hit is part of a firing event.
+  `OT_ASSERT(a_change_outside_xfer, change |-> dec_idle)
+  `OT_ASSERT(a_trigger_fires, (word_valid && word_trigger) |-> (hit && fire))
+  `OT_ASSERT(a_trig_after_hit, ($past(rst_ni) && trig_o && !$past(trig_o)) |-> $past(hit))
+`endif
+
+endmodule

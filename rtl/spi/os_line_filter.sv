@@ -1,0 +1,62 @@
+// Line filter for one synchronized SPI line: a new level passes once it has
+// been seen on len_i consecutive cycles, so shorter pulses are removed and
+// both edges of a passing pulse are delayed alike. Length 0 is a bypass.
+`include "ot_assert.svh"
+
+module os_line_filter
+  import os_pkg::*;
+(
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  line_i,
+    input  logic [FilterLenW-1:0] len_i,
+    output logic                  line_o
+);
+
+  logic                  out_q;
+  logic                  out_d;
+  logic [FilterLenW-1:0] cnt_q;
+  logic [FilterLenW-1:0] cnt_d;
+  logic                  bypass;
+
+  assign bypass = len_i == '0;
+
+  // The count is compared with ">=" so that a shorter length adopted while
+  // a change is being counted takes effect at once.
+  always_comb begin
+    out_d = out_q;
+    cnt_d = '0;
+    if (bypass) begin
+      out_d = line_i;
+    end else if (line_i != out_q) begin
+      if (cnt_q >= len_i - 1'b1) begin
+        out_d = line_i;
+      end else begin
+        cnt_d = cnt_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q <= 1'b1;
+      cnt_q <= '0;
+    end else begin
+      out_q <= out_d;
+      cnt_q <= cnt_d;
+    end
+  end
+
+  assign line_o = bypass ? line_i : out_q;
+
+`ifndef SYNTHESIS
+  // A count in progress stays below the length it was counted against, and
+  // the output moves only when that count completes.
+  `OT_ASSERT(a_count_below_len, (cnt_q != '0) |-> (cnt_q < $past(len_i)))
+  `OT_ASSERT(a_count_only_while_differs, (cnt_q != '0) |-> $past(line_i != out_q))
+  `OT_ASSERT(a_bypass_tracks, bypass |=> (out_q == $past(line_i)))
+  `OT_ASSERT(a_out_moves_after_len, ($past(rst_ni) && $past(!bypass) && (out_q != $past(out_q)
+                                    )) |-> ($past(cnt_q) >= $past(len_i) - 1'b1))
+`endif
+
+endmodule

@@ -1,0 +1,575 @@
+"""Cycle-based reference model of the odeon-spi front end, written from
+doc/odeon_spi.rst (sections 2 to 6), not from the RTL: configuration shadow,
+line conditioning, decoder, lanes, matcher and record packer. The capture
+path (controller, buffer store rule) is taken from ``capture_model``
+(doc/spec.rst sections 5.3, 7) in ``SpiChain``.
+
+Timing convention (as capture_model): cycle 0 is the clock period in which
+``rst_ni`` rises; cycle k begins with the k-th rising edge after that. The
+synchronized value of a line in cycle n is the raw line as sampled by rising
+edge n - 1 (spec 3.1), 1 in cycles 0 and 1.
+"""
+from dataclasses import dataclass, field, fields, replace
+
+from model import capture_model
+from model.ot_types import GlbCfg
+
+TS_SYNC_LATENCY = 2
+TS_W = 40
+TS_MASK = (1 << TS_W) - 1
+REC_TS_MASK = (1 << 35) - 1
+WORD_W = 16
+PAT_WORDS = 4
+WIDTH_MIN, WIDTH_MAX = 4, 16
+REC_BOTH, REC_MOSI, REC_MISO = 0, 1, 2
+LINE_MOSI, LINE_MISO = 0, 1
+IDLE, ACTIVE = 0, 1
+STRAY_MAX = 65535
+# Line bit positions in the harness's 4-bit vector of raw lines.
+SCLK, CS, MOSI, MISO = 0, 1, 2, 3
+
+
+@dataclass
+class BusCfg:
+    """os_bus_cfg_t, raw (as applied; ``clamp`` gives the active copy)."""
+    enable: int = 0
+    mode: int = 0
+    cs_pol: int = 0
+    lsb_first: int = 0
+    width: int = 8
+    filter_len: int = 0
+    rec_lines: int = REC_BOTH
+    pat_len: int = 0
+    pat_mosi: list = field(default_factory=lambda: [0] * PAT_WORDS)
+    mask_mosi: list = field(default_factory=lambda: [0] * PAT_WORDS)
+    pat_miso: list = field(default_factory=lambda: [0] * PAT_WORDS)
+    mask_miso: list = field(default_factory=lambda: [0] * PAT_WORDS)
+    trig_partial_en: int = 0
+    trig_word_n: int = 0
+
+    # The harness's flat vector, LSB first (tests/spi/tb_odeon_spi.sv).
+    FLAT = (("enable", 1), ("mode", 2), ("cs_pol", 1), ("lsb_first", 1), ("width", 5),
+            ("filter_len", 4), ("rec_lines", 2), ("pat_len", 3), ("pat_mosi", 64),
+            ("mask_mosi", 64), ("pat_miso", 64), ("mask_miso", 64), ("trig_partial_en", 1),
+            ("trig_word_n", 8))
+    FLAT_W = 284
+
+    def flat(self):
+        value, shift = 0, 0
+        for name, width in self.FLAT:
+            item = getattr(self, name)
+            if isinstance(item, list):
+                for word in item:
+                    value |= (int(word) & 0xFFFF) << shift
+                    shift += WORD_W
+            else:
+                value |= (int(item) & ((1 << width) - 1)) << shift
+                shift += width
+        return value
+
+    def key(self):
+        return tuple(tuple(getattr(self, f.name)) if isinstance(getattr(self, f.name), list)
+                     else getattr(self, f.name) for f in fields(self))
+
+    def copy(self):
+        return replace(self, pat_mosi=list(self.pat_mosi), mask_mosi=list(self.mask_mosi),
+                       pat_miso=list(self.pat_miso), mask_miso=list(self.mask_miso))
+
+
+def clamp(raw):
+    """Spec 2.1: width into 4..16, pat_len 5..7 to 4, rec_lines 3 to BOTH; the
+    rest copied as it is (field widths applied as the struct holds them)."""
+    cfg = raw.copy()
+    cfg.enable &= 1
+    cfg.mode &= 3
+    cfg.cs_pol &= 1
+    cfg.lsb_first &= 1
+    width = raw.width & 0x1F
+    cfg.width = min(max(width, WIDTH_MIN), WIDTH_MAX)
+    cfg.filter_len &= 0xF
+    cfg.rec_lines = REC_BOTH if (raw.rec_lines & 3) == 3 else raw.rec_lines & 3
+    cfg.pat_len = min(raw.pat_len & 7, 4)
+    for name in ("pat_mosi", "mask_mosi", "pat_miso", "mask_miso"):
+        setattr(cfg, name, [w & 0xFFFF for w in getattr(raw, name)])
+    cfg.trig_partial_en &= 1
+    cfg.trig_word_n &= 0xFF
+    return cfg
+
+
+@dataclass
+class SpiRecord:
+    """os_rec_t (spec 6.1)."""
+    ts: int = 0
+    data: int = 0
+    count: int = 0
+    trigger: int = 0
+    lost: int = 0
+    line: int = 0
+    lost_count: int = 0
+    partial: int = 0
+    sof: int = 0
+    stray: int = 0
+
+    POS = (("ts", 0, 35), ("data", 35, 16), ("count", 51, 4), ("trigger", 55, 1),
+           ("lost", 56, 1), ("line", 57, 1), ("lost_count", 58, 3), ("partial", 61, 1),
+           ("sof", 62, 1), ("stray", 63, 1))
+
+    def pack(self):
+        value = 0
+        for name, lsb, width in self.POS:
+            value |= (int(getattr(self, name)) & ((1 << width) - 1)) << lsb
+        return value
+
+    @classmethod
+    def unpack(cls, value):
+        return cls(**{name: (value >> lsb) & ((1 << width) - 1) for name, lsb, width in cls.POS})
+
+    def __str__(self):
+        flags = "".join(c for c, bit in (("T", self.trigger), ("L", self.lost),
+                                         ("P", self.partial), ("S", self.sof),
+                                         ("X", self.stray)) if bit)
+        return (f"{'MISO' if self.line else 'MOSI'} ts={self.ts} data={self.data:#06x} "
+                f"bits={self.count + 1} {flags or '-'} lc={self.lost_count}")
+
+
+def rec_str(value):
+    return str(SpiRecord.unpack(value))
+
+
+# ------------------------------------------------------------------ units
+class LineFilter:
+    """os_line_filter (spec 3.2)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.out = 1
+        self.cnt = 0
+
+    def step(self, sync, length):
+        if length == 0:
+            self.out, self.cnt = sync, 0
+            return sync
+        line = self.out
+        if sync == self.out:
+            self.cnt = 0
+        elif self.cnt >= length - 1:
+            self.out, self.cnt = sync, 0
+        else:
+            self.cnt = (self.cnt + 1) & 0xF
+        return line
+
+
+class Lane:
+    """os_lane (spec 4.3): data and running element match of one data line."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.data = 0
+        self.run = [1] * PAT_WORDS
+
+    def comb(self, line, pat, mask, bit, idx):
+        ok = [int(not ((mask[i] >> idx) & 1) or line == ((pat[i] >> idx) & 1))
+              for i in range(PAT_WORDS)]
+        data_o = (self.data | (line << idx)) if bit else self.data
+        match = [self.run[i] & (1 if not bit else ok[i]) for i in range(PAT_WORDS)]
+        return data_o, match
+
+    def update(self, data_o, match, bit, clr):
+        if clr:
+            self.data, self.run = 0, [1] * PAT_WORDS
+        elif bit:
+            self.data, self.run = data_o, list(match)
+
+
+class Decoder:
+    """os_decoder (spec 4.1, 4.2, 4.4, 4.5, 4.6). Split in two halves so the
+    shadow's adoption can use ``idle`` of this cycle: ``front`` (edges, CS,
+    start, idle) and ``back`` (the rest, given ``change``)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.sclk_prev = 1
+        self.cs_prev = 1
+        self.state = IDLE
+        self.k = 0
+        self.wnum = 0
+        self.ts_word = 0
+        self.win = 0
+        self.stale = 0
+        self.stray_cnt = 0
+        self.stray_pend = 0
+
+    def front(self, sclk, cs, cfg):
+        edge = int(sclk != self.sclk_prev)
+        samp = edge & int(sclk == int(cfg.mode in (0, 3)))
+        act = int(cs == cfg.cs_pol)
+        act_prev = int(self.cs_prev == cfg.cs_pol)
+        start = cfg.enable & int(self.state == IDLE) & act & (1 - act_prev)
+        idle = int(not cfg.enable or (self.state == IDLE and not start))
+        return {"edge": edge, "samp": samp, "act": act, "start": start, "idle": idle}
+
+    def back(self, sclk, cs, cfg, fr, change, ts, arm_start):
+        width = cfg.width
+        in_xfer = fr["start"] | int(self.state == ACTIVE and fr["act"])
+        release = int(self.state == ACTIVE and not fr["act"])
+        bit = in_xfer & fr["samp"]
+        full = bit & int(self.k == width - 1)
+        partial = release & int(self.k != 0)
+        word_clr = full | release | change
+        xfer_clr = release | change
+        idx = self.k if cfg.lsb_first else width - 1 - self.k
+        c_lat = TS_SYNC_LATENCY + cfg.filter_len
+        window = int(bool(arm_start) or self.win != 0)
+        first_bit = bit & int(self.k == 0)
+        word_stale = window if first_bit else int(self.stale or window)
+        done = full | partial
+        stray_edge = cfg.enable & fr["edge"] & (1 - fr["act"])
+        out = {"in_xfer": in_xfer, "release": release, "bit": bit, "idx": idx & 0xF,
+               "full": full, "partial": partial, "word_clr": word_clr, "xfer_clr": xfer_clr,
+               "word_stale": word_stale, "wnum": self.wnum, "done": done,
+               "valid": done & (1 - word_stale), "ts": self.ts_word,
+               "count": (width - 1) if full else (self.k - 1) & 0xF,
+               "sof": int(self.wnum == 0), "stray": self.stray_pend,
+               "stray_edge": stray_edge, "stray_cnt": self.stray_cnt, "state": self.state,
+               "k": self.k, "first_bit": first_bit}
+        # flop updates
+        if first_bit:
+            self.ts_word = (ts - c_lat) & TS_MASK
+        self.win = c_lat if arm_start else (self.win - 1 if self.win else 0)
+        if word_clr:
+            self.stale = 0
+        elif bit or self.k != 0:
+            self.stale = word_stale
+        if arm_start:
+            self.stray_cnt = 0
+        elif stray_edge:
+            self.stray_cnt = min(self.stray_cnt + 1, STRAY_MAX)
+        self.stray_pend = int(stray_edge or (self.stray_pend and not (done and out["sof"])))
+        self.state = ACTIVE if fr["start"] else IDLE if release else self.state
+        self.k = 0 if word_clr else (self.k + 1) & 0xF if bit else self.k
+        self.wnum = 0 if xfer_clr else min(self.wnum + 1, 255) if full else self.wnum
+        self.sclk_prev = sclk
+        self.cs_prev = cs
+        return out
+
+
+class TrigMatch:
+    """os_trig_match (spec 5.1)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.prog = [0, 0, 0]
+
+    def step(self, cfg, dec, mosi_match, miso_match, fire):
+        m = [mosi_match[i] & miso_match[i] for i in range(PAT_WORDS)]
+        lp = cfg.pat_len
+        full, partial = dec["full"], dec["partial"]
+        if lp == 0:
+            pat_hit = 0
+        elif lp == 1:
+            pat_hit = full & m[0]
+        else:
+            pat_hit = full & self.prog[lp - 2] & m[lp - 1]
+        nth_hit = full & int(cfg.trig_word_n != 0 and dec["wnum"] == cfg.trig_word_n - 1)
+        part_hit = partial & cfg.trig_partial_en
+        hit = int(bool(pat_hit or nth_hit or part_hit)) & (1 - dec["word_stale"])
+        if dec["xfer_clr"]:
+            self.prog = [0, 0, 0]
+        elif full:
+            self.prog = [m[0], self.prog[0] & m[1], self.prog[1] & m[2]]
+        return {"hit": hit, "trigger": hit & fire, "pat_hit": pat_hit, "nth_hit": nth_hit,
+                "part_hit": part_hit}
+
+
+class RecPack:
+    """os_rec_pack (spec 6.2)."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.word = None
+        self.capt = 0
+        self.todo = 0
+        self.first = 0
+
+    def record(self, line):
+        w = self.word
+        return SpiRecord(ts=w["ts"] & REC_TS_MASK, data=w["mosi"] if line == LINE_MOSI
+                         else w["miso"], count=w["count"], trigger=w["trigger"] & self.first,
+                         lost=0, line=line, lost_count=0, partial=w["partial"], sof=w["sof"],
+                         stray=w["stray"]).pack()
+
+    def step(self, word_valid, word, capture, rec_lines):
+        push = int(self.todo != 0)
+        out = {"push": push, "push_rec": 0, "push_capt": push & self.capt,
+               "inflight": self.capt & int(self.todo != 0), "line": None, "word": self.word}
+        if push:
+            line = LINE_MOSI if self.todo & 1 else LINE_MISO
+            out["push_rec"] = self.record(line)
+            out["line"] = line
+        if word_valid:
+            self.word = dict(word)
+            self.capt = capture
+            self.todo = {REC_BOTH: 3, REC_MOSI: 1, REC_MISO: 2}[rec_lines]
+            self.first = 1
+        elif push:
+            self.todo &= ~(1 if self.todo & 1 else 2)
+            self.first = 0
+        return out
+
+
+class CfgShadow:
+    """os_cfg_shadow (spec 2.2): pending copy, flag, active clamped bus part."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.pending_bus = BusCfg()
+        self.pending_glb = GlbCfg()
+        self.pend = 0
+        self.active = clamp(BusCfg())
+        # clamp(pending) and the keys compared by ``same``, kept with the copies
+        self.pending_clamped = clamp(self.pending_bus)
+        self.pending_key = self.pending_clamped.key()
+        self.active_key = self.active.key()
+
+    def comb(self, idle):
+        same = int(self.pending_key == self.active_key)
+        adopt = self.pend & int(bool(idle or same))
+        change = adopt & (1 - same)
+        return {"same": same, "adopt": adopt, "change": change}
+
+    def update(self, comb, apply):
+        if comb["change"]:
+            self.active = self.pending_clamped.copy()
+            self.active_key = self.pending_key
+        if apply is not None:
+            self.pending_bus, self.pending_glb = apply[0].copy(), replace(apply[1])
+            self.pending_clamped = clamp(self.pending_bus)
+            self.pending_key = self.pending_clamped.key()
+            self.pend = 1
+        elif comb["adopt"]:
+            self.pend = 0
+
+
+class FrontEnd:
+    """The SPI units of odeon_spi together, one cycle per ``step``."""
+
+    def __init__(self):
+        self.filters = [LineFilter() for _ in range(4)]
+        self.shadow = CfgShadow()
+        self.dec = Decoder()
+        self.lanes = [Lane(), Lane()]
+        self.match = TrigMatch()
+        self.pack = RecPack()
+
+    def reset(self):
+        for unit in self.filters + self.lanes + [self.shadow, self.dec, self.match, self.pack]:
+            unit.reset()
+
+    def step(self, sync, apply, ts, arm_start, fire, capture):
+        """sync: the four synchronized lines (bit SCLK, CS, MOSI, MISO);
+        apply: None or (BusCfg, GlbCfg) with cfg_apply_i high in this cycle."""
+        cfg = self.shadow.active
+        cond = [self.filters[i].step((sync >> i) & 1, cfg.filter_len) for i in range(4)]
+        sclk, cs, mosi, miso = cond
+        fr = self.dec.front(sclk, cs, cfg)
+        sh = self.shadow.comb(fr["idle"])
+        glb_pending = self.shadow.pending_glb
+        dec = self.dec.back(sclk, cs, cfg, fr, sh["change"], ts, arm_start)
+        lane_out = []
+        for lane, line, pat, mask in ((self.lanes[0], mosi, cfg.pat_mosi, cfg.mask_mosi),
+                                      (self.lanes[1], miso, cfg.pat_miso, cfg.mask_miso)):
+            data_o, match = lane.comb(line, pat, mask, dec["bit"], dec["idx"])
+            lane.update(data_o, match, dec["bit"], dec["word_clr"])
+            lane_out.append((data_o, match))
+        trig = self.match.step(cfg, dec, lane_out[0][1], lane_out[1][1], fire)
+        word = {"ts": dec["ts"], "mosi": lane_out[0][0], "miso": lane_out[1][0],
+                "count": dec["count"], "partial": dec["partial"], "sof": dec["sof"],
+                "stray": dec["stray"], "trigger": trig["trigger"]}
+        pk = self.pack.step(dec["valid"], word, capture, cfg.rec_lines)
+        self.shadow.update(sh, apply)
+        return {"cond": cond, "cfg": cfg, "dec": dec, "shadow": sh, "trig": trig, "word": word,
+                "pack": pk, "glb_pending": glb_pending, "stray_cnt": dec["stray_cnt"]}
+
+
+# ------------------------------------------------------------------ top
+def sync_lines(raw_at_edge, n_cycles):
+    """Synchronized 4-bit values per cycle from the raw values sampled at each
+    rising edge (index k = edge k, k >= 1)."""
+    out = [0xF] * (n_cycles + 1)
+    for n in range(2, n_cycles + 1):
+        out[n] = raw_at_edge[n - 1]
+    return out
+
+
+class Word:
+    """One word the model completed (done cycle, fields, and whether it was
+    recorded)."""
+
+    def __init__(self, cycle, dec, word, trig, cfg, first_bit_cycle):
+        self.cycle = cycle
+        self.full = dec["full"]
+        self.partial = dec["partial"]
+        self.valid = dec["valid"]
+        self.stale = dec["word_stale"]
+        self.count = dec["count"]
+        self.sof = dec["sof"]
+        self.stray = dec["stray"]
+        self.wnum = dec["wnum"]
+        self.ts = dec["ts"]
+        self.mosi = word["mosi"]
+        self.miso = word["miso"]
+        self.hit = trig["hit"]
+        self.trigger = trig["trigger"]
+        self.width = cfg.width
+        self.lsb_first = cfg.lsb_first
+        self.filter_len = cfg.filter_len
+        self.first_bit_cycle = first_bit_cycle
+
+    def __repr__(self):
+        return (f"Word(c{self.cycle} {'P' if self.partial else 'F'} bits={self.count + 1} "
+                f"mosi={self.mosi:#x} miso={self.miso:#x} hit={self.hit} trig={self.trigger} "
+                f"stale={self.stale} wnum={self.wnum})")
+
+
+class Push:
+    def __init__(self, cycle, session, record, kind, capt, state):
+        self.cycle, self.session, self.record = cycle, session, record
+        self.kind, self.capt, self.state = kind, capt, state
+
+
+class SpiChain:
+    """odeon_spi as a whole: FrontEnd, capture_model.CtrlModel (N_CH = 1) and
+    the buffer's store rule (spec 7.1) per cycle. ``run`` returns per-cycle
+    outputs, completed words and pushes with what the buffer did with them."""
+
+    def __init__(self, pre_depth_param=32):
+        self.pre_depth_param = pre_depth_param
+
+    def run(self, sync, applies, arm, end_cycle, freed=None, bus_err=None):
+        """sync: per-cycle synchronized lines; applies: {cycle: (BusCfg,
+        GlbCfg)}; arm: per-cycle arm_i; freed(cycle): entries freed by OKAY
+        responses since the arm (None: memory keeps up); bus_err: per cycle
+        (the controller's bus error input), default 0."""
+        fe = FrontEnd()
+        ctrl = capture_model.CtrlModel(1)
+        depth = 2 * self.pre_depth_param
+        outs, words, pushes = [], [], []
+        session = -1
+        keep = held_pre = writes = drops = 0
+        first_bit_cycle = None
+        for n in range(end_cycle + 1):
+            pre = ctrl.comb(arm[n], 1)
+            res = fe.step(sync[n], applies.get(n), ctrl.ts, pre["arm_start"], pre["fire"],
+                          pre["capture"])
+            dec, pk = res["dec"], res["pack"]
+            if dec["first_bit"]:
+                first_bit_cycle = n
+            if dec["done"]:
+                words.append(Word(n, dec, res["word"], res["trig"], res["cfg"],
+                                  first_bit_cycle if dec["k"] or dec["full"] else None))
+            stored = stored_trig = 0
+            kind = None
+            if pk["push"] and session >= 0:
+                taken = not pre["arm_start"] and (
+                    pre["store"] or (pre["flush_capt"] and pk["push_capt"]))
+                record = pk["push_rec"]
+                if not taken:
+                    kind = "discarded"
+                elif pre["pretrig"]:
+                    kind = "pretrig" if keep else "discarded"
+                    if keep:
+                        held_pre = min(held_pre + 1, keep)
+                        writes = held_pre
+                else:
+                    held = writes - (freed(n) if freed is not None else writes)
+                    if held < depth:
+                        kind = "post"
+                        if drops:
+                            record = replace(SpiRecord.unpack(record), lost=1,
+                                             lost_count=drops).pack()
+                        drops = 0
+                        writes += 1
+                    else:
+                        kind = "dropped"
+                        drops = min(drops + 1, capture_model.LOST_COUNT_MAX)
+                stored = int(kind in ("pretrig", "post"))
+                stored_trig = stored & ((record >> 55) & 1)
+                pushes.append(Push(n, session, record, kind, pk["push_capt"], pre["state"]))
+            out = ctrl.step({"arm": arm[n], "hit": res["trig"]["hit"],
+                             "glb_cfg": res["glb_pending"], "wr_idle": 1, "ring_empty": 1,
+                             "bus_err": bus_err[n] if bus_err else 0,
+                             "inflight": pk["inflight"], "push_capt": pk["push_capt"],
+                             "stored": stored, "stored_trig": stored_trig})
+            out["stray_cnt"] = res["stray_cnt"]
+            out["cond"] = res["cond"]
+            out["adopt"] = res["shadow"]["adopt"]
+            out["change"] = res["shadow"]["change"]
+            out["dec_state"] = dec["state"]
+            outs.append(out)
+            if out["arm_start"]:
+                session += 1
+                keep = min(res["glb_pending"].pre_depth, self.pre_depth_param)
+                held_pre = writes = drops = 0
+        return outs, words, pushes
+
+
+class Session:
+    """One arm-to-arm stretch: the records that must reach memory."""
+
+    def __init__(self, arm_cycle, glb, pre_depth_param):
+        self.arm_cycle = arm_cycle
+        self.glb = glb
+        self.pre_depth_param = pre_depth_param
+        self.pretrig, self.post, self.dropped = [], [], []
+        self.trigger_cycle = None
+
+    @property
+    def retained(self):
+        return capture_model.retained(self.pretrig, self.glb.pre_depth, self.pre_depth_param)
+
+    @property
+    def expected(self):
+        # Nothing reaches memory before the trigger (the writer drains only
+        # from TRIGGERED on).
+        if self.trigger_cycle is None:
+            return []
+        return self.retained + self.post
+
+
+def sessions_of(outs, pushes, pre_depth_param=32):
+    sessions = []
+    glb_by_arm = {}
+    for n, out in enumerate(outs):
+        if out["arm_start"]:
+            sessions.append(Session(n, None, pre_depth_param))
+        if sessions and sessions[-1].trigger_cycle is None and out["firing"]:
+            sessions[-1].trigger_cycle = n
+    for n, out in enumerate(outs):
+        glb_by_arm[n] = out["glb_cfg"]
+    for index, s in enumerate(sessions):
+        # the latched copy shows from the cycle after the arm
+        nxt = s.arm_cycle + 1
+        s.glb = GlbCfg.unpack(outs[nxt]["glb_cfg"]) if nxt < len(outs) else GlbCfg()
+    for p in pushes:
+        if p.session < 0:
+            continue
+        s = sessions[p.session]
+        if p.kind == "pretrig":
+            s.pretrig.append(p.record)
+        elif p.kind == "post":
+            s.post.append(p.record)
+        elif p.kind == "dropped":
+            s.dropped.append((p.cycle, p.record))
+    return sessions

@@ -1,0 +1,163 @@
+// Top-level harness for odeon_spi: builds os_cfg_t from a flat bus-field
+// vector (fields by name, so the test's layout does not depend on the packed
+// order) and the packed global part, XORs a glitch input onto each raw line,
+// flattens AXI to cocotbext-axi names (m_axi_ prefix) and counts AXI4
+// violations. The lines are not retimed: sub-cycle timing is the stimulus.
+`include "axi_write_flatten.sv"
+`include "axi_write_checker.sv"
+
+module tb_odeon_spi #(
+    parameter int unsigned PRE_DEPTH = 32,
+    parameter int unsigned BURST_LEN = 16,
+    parameter int unsigned MAX_OUTSTANDING = 2,
+    parameter logic [3:0] AW_ID = 4'd0,
+    parameter logic [3:0] AW_CACHE = 4'b0011,
+    parameter logic [2:0] AW_PROT = 3'b000,
+    parameter int unsigned BusFlatW = 284,
+    parameter int unsigned GlbW = $bits(ot_pkg::glb_cfg_t)
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // bus drivers and glitch injectors, XORed per line
+    input  logic                spi_sclk,
+    input  logic                spi_cs,
+    input  logic                spi_mosi,
+    input  logic                spi_miso,
+    input  logic                glitch_sclk_i,
+    input  logic                glitch_cs_i,
+    input  logic                glitch_mosi_i,
+    input  logic                glitch_miso_i,
+    // the raw lines as the block sees them: bit 0 sclk, 1 cs, 2 mosi, 3 miso
+    output logic [         3:0] lines_o,
+    input  logic [BusFlatW-1:0] bus_cfg_i,
+    input  logic [    GlbW-1:0] glb_cfg_i,
+    input  logic                cfg_apply_i,
+    input  logic                arm_i,
+    output logic                trig_o,
+    output logic [        31:0] wr_ptr_o,
+    output logic                ovf_o,
+    output logic                bus_err_o,
+    output logic                busy_o,
+    output logic                wrap_o,
+    output logic                done_o,
+    output logic [        31:0] trig_addr_o,
+    output logic                trig_addr_valid_o,
+    output logic [        15:0] stray_cnt_o,
+    output logic [        15:0] axi_violations_o,
+    output logic [        15:0] aw_count_o,
+    output logic [        15:0] b_count_o,
+    output logic [        31:0] aw_last_addr_o,
+    output logic [         7:0] aw_last_len_o,
+    // AXI4 write channels, master side
+    output logic [         3:0] m_axi_awid,
+    output logic [        31:0] m_axi_awaddr,
+    output logic [         7:0] m_axi_awlen,
+    output logic [         2:0] m_axi_awsize,
+    output logic [         1:0] m_axi_awburst,
+    output logic                m_axi_awlock,
+    output logic [         3:0] m_axi_awcache,
+    output logic [         2:0] m_axi_awprot,
+    output logic                m_axi_awvalid,
+    input  logic                m_axi_awready,
+    output logic [        63:0] m_axi_wdata,
+    output logic [         7:0] m_axi_wstrb,
+    output logic                m_axi_wlast,
+    output logic                m_axi_wvalid,
+    input  logic                m_axi_wready,
+    input  logic [         3:0] m_axi_bid,
+    input  logic [         1:0] m_axi_bresp,
+    input  logic                m_axi_bvalid,
+    output logic                m_axi_bready
+);
+
+  localparam int unsigned PatLsb = 19;
+  localparam int unsigned WordBits = 16;
+  localparam int unsigned ArrayBits = 4 * WordBits;
+
+  os_pkg::os_cfg_t  cfg;
+  ot_pkg::axi_req_t axi_req;
+  ot_pkg::axi_rsp_t axi_rsp;
+
+  // Flat layout, LSB first: enable 0, mode 2:1, cs_pol 3, lsb_first 4,
+  // width 9:5, filter_len 13:10, rec_lines 15:14, pat_len 18:16, then
+  // pat_mosi, mask_mosi, pat_miso, mask_miso (4 x 16 each, word 0 lowest),
+  // trig_partial_en 275, trig_word_n 283:276.
+  always_comb begin
+    cfg                = '0;
+    cfg.bus.enable     = bus_cfg_i[0];
+    cfg.bus.mode       = bus_cfg_i[2:1];
+    cfg.bus.cs_pol     = bus_cfg_i[3];
+    cfg.bus.lsb_first  = bus_cfg_i[4];
+    cfg.bus.width      = bus_cfg_i[9:5];
+    cfg.bus.filter_len = bus_cfg_i[13:10];
+    cfg.bus.rec_lines  = os_pkg::rec_lines_e'(bus_cfg_i[15:14]);
+    cfg.bus.pat_len    = bus_cfg_i[18:16];
+    for (int i = 0; i < 4; i++) begin
+      cfg.bus.pat_mosi[i]  = bus_cfg_i[PatLsb+i*WordBits+:WordBits];
+      cfg.bus.mask_mosi[i] = bus_cfg_i[PatLsb+ArrayBits+i*WordBits+:WordBits];
+      cfg.bus.pat_miso[i]  = bus_cfg_i[PatLsb+2*ArrayBits+i*WordBits+:WordBits];
+      cfg.bus.mask_miso[i] = bus_cfg_i[PatLsb+3*ArrayBits+i*WordBits+:WordBits];
+    end
+    cfg.bus.trig_partial_en = bus_cfg_i[PatLsb+4*ArrayBits];
+    cfg.bus.trig_word_n     = bus_cfg_i[PatLsb+4*ArrayBits+1+:8];
+    cfg.glb                 = glb_cfg_i;
+  end
+
+  assign lines_o = {
+    spi_miso ^ glitch_miso_i,
+    spi_mosi ^ glitch_mosi_i,
+    spi_cs ^ glitch_cs_i,
+    spi_sclk ^ glitch_sclk_i
+  };
+
+  axi_write_flatten u_axi_flat (
+      .axi_req_i(axi_req),
+      .axi_rsp_o(axi_rsp),
+      .*
+  );
+
+  odeon_spi #(
+      .PRE_DEPTH      (PRE_DEPTH),
+      .BURST_LEN      (BURST_LEN),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT),
+      .cfg_t          (os_pkg::os_cfg_t),
+      .axi_req_t      (ot_pkg::axi_req_t),
+      .axi_rsp_t      (ot_pkg::axi_rsp_t)
+  ) u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .sclk_i           (lines_o[0]),
+      .cs_ni            (lines_o[1]),
+      .mosi_i           (lines_o[2]),
+      .miso_i           (lines_o[3]),
+      .cfg_i            (cfg),
+      .cfg_apply_i      (cfg_apply_i),
+      .arm_i            (arm_i),
+      .trig_o           (trig_o),
+      .axi_req_o        (axi_req),
+      .axi_rsp_i        (axi_rsp),
+      .wr_ptr_o         (wr_ptr_o),
+      .ovf_o            (ovf_o),
+      .bus_err_o        (bus_err_o),
+      .busy_o           (busy_o),
+      .wrap_o           (wrap_o),
+      .done_o           (done_o),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o),
+      .stray_cnt_o      (stray_cnt_o)
+  );
+
+  axi_write_checker #(
+      .BURST_LEN      (BURST_LEN),
+      .MAX_OUTSTANDING(MAX_OUTSTANDING),
+      .AW_ID          (AW_ID),
+      .AW_CACHE       (AW_CACHE),
+      .AW_PROT        (AW_PROT)
+  ) u_axi_check (
+      .*
+  );
+
+endmodule

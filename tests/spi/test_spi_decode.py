@@ -1,0 +1,681 @@
+"""Decoding and triggers through odeon_spi: every mode x widths 4, 8, 13,
+16 x MSB/LSB first x chip-select polarity, transfers longer than the width,
+partial words at release, stray clock edges, chip-select glitches, the line
+filter, record line selection and cocotbext-spi's SpiMaster; masked word
+sequences of 1 to 4 words on MOSI, on MISO and on both, overlaps, a
+sequence split by a release, mask bits above the width, the n-th word and
+partial-word triggers and the trigger latency (S2) from the sampling edge
+of the last bit on the synchronized clock. Memory, trig_o and stray_cnt_o
+against the model, the words against what was sent and against sigrok-cli,
+the model's hits against a direct scan of the words sent.
+"""
+BUILD = {
+    "toplevel": "tb_odeon_spi",
+    "sources": ["rtl/spi/odeon_spi.f", "tests/spi/tb_odeon_spi.sv"],
+    "timeout_s": 900,
+}
+
+import cocotb
+from cocotb.triggers import ClockCycles, Timer
+
+from spi_bench import (TRIG_PULSE, BusCfg, GlbCfg, SpiBench, SpiRecord, split_words,
+                       word_value)
+from model.spi_model import CS, MISO, MOSI, REC_BOTH, REC_MISO, REC_MOSI, SCLK
+
+RING = GlbCfg(ring_base=0x1000_0000, ring_size=1 << 20, pre_depth=32, flush_timeout=20)
+
+
+def legal_skew(rng, half_ns, filter_len=0):
+    """A clock-to-data skew inside the legal range of spec 8 for this phase."""
+    lo = -(half_ns - 20 - 2)
+    hi = half_ns - 2
+    return rng.randint(lo, hi)
+
+
+def expected_words(bits_mosi, bits_miso, width, lsb_first):
+    """(mosi, miso, bits) per word from what was sent: the ground truth."""
+    out = []
+    for wm, ws in zip(split_words(bits_mosi, width), split_words(bits_miso, width)):
+        out.append((word_value(wm, lsb_first, width), word_value(ws, lsb_first, width), len(wm)))
+    return out
+
+
+def words_of(records, rec_lines=REC_BOTH):
+    """(mosi, miso, bits, flags) per word from memory records (one or two per word)."""
+    recs = [SpiRecord.unpack(r) for r in records]
+    out = []
+    step = 2 if rec_lines == REC_BOTH else 1
+    for i in range(0, len(recs), step):
+        group = recs[i:i + step]
+        mosi = next((r.data for r in group if r.line == 0), None)
+        miso = next((r.data for r in group if r.line == 1), None)
+        out.append((mosi, miso, group[0].count + 1, group[0]))
+    return out
+
+
+async def setup(bench, bus, glb=RING):
+    await bench.start()
+    bench.clear_memory(glb.ring_base, 1 << 16)
+    await bench.apply(bus, glb)
+    await ClockCycles(bench.dut.clk_i, 4)
+    await bench.set_arm(1)
+    await ClockCycles(bench.dut.clk_i, 6)
+
+
+async def move_idle(bench, mode, cs_pol):
+    """Lines to the idle levels of a setting (may make one stray edge)."""
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 1 - cs_pol)
+    wave.set(wave.t + 40, SCLK, (mode >> 1) & 1)
+    wave.idle(120)
+    await bench.play(wave)
+
+
+def finish_checks(bench, pred, glb=RING):
+    assert len(pred.sessions) == 1
+    session = pred.sessions[0]
+    records = bench.check_session(session, glb)
+    bench.check_trig(pred)
+    bench.check_stray(pred)
+    bench.check_axi()
+    return session, records
+
+
+@cocotb.test()
+async def test_modes_widths(dut):
+    """64 settings (mode, width 4/8/13/16, MSB/LSB, CS polarity), each with a
+    transfer of 2.5 words and one of one word at a random legal phase and
+    skew; the words in memory equal what was sent, the model and sigrok-cli.
+    Cover points: cp_mode_0_3, cp_width_4_16 (those widths), cp_msb_lsb,
+    cp_cs_pol, cp_long_transfer, cp_partial_word, cp_ts_first_edge,
+    cp_sigrok_match."""
+    bench = SpiBench(dut, "spi-modes-widths")
+    rng = bench.rng
+    # trigger on the first word of the first setting, so every record goes to memory
+    first = BusCfg(enable=1, trig_word_n=1)
+    await setup(bench, first)
+    segments = []
+    for mode in range(4):
+        for width in (4, 8, 13, 16):
+            for lsb in (0, 1):
+                for cs_pol in (0, 1):
+                    bus = BusCfg(enable=1, mode=mode, width=width, lsb_first=lsb, cs_pol=cs_pol,
+                                 trig_word_n=1 if not segments else 0)
+                    await bench.apply(bus, RING)
+                    await ClockCycles(dut.clk_i, 3)
+                    await move_idle(bench, mode, cs_pol)
+                    half = rng.choice([40, 60, 100])
+                    wave = bench.wave(30)
+                    sent = []
+                    for nbits in (width * 2 + width // 2, width):
+                        wave.idle(rng.randrange(20))
+                        bm = [rng.randrange(2) for _ in range(nbits)]
+                        bs = [rng.randrange(2) for _ in range(nbits)]
+                        wave.transfer(mode, cs_pol, bm, bs, half, legal_skew(rng, half),
+                                      legal_skew(rng, half), gap=half + 60)
+                        sent += expected_words(bm, bs, width, lsb)
+                    t0 = bench.now_ns()
+                    await bench.play(wave)
+                    await Timer(200, unit="ns")
+                    segments.append((mode, width, lsb, cs_pol, sent, int(t0 * 1000),
+                                     int(bench.now_ns() * 1000)))
+    await ClockCycles(dut.clk_i, 50)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    session, records = finish_checks(bench, pred)
+    # The words against what was sent (independent of the model).
+    got = words_of(records)
+    want = [w for seg in segments for w in seg[4]]
+    assert len(got) == len(want), f"{len(got)} words in memory, {len(want)} sent"
+    for i, ((gm, gs, gbits, rec), (wm, ws, wbits)) in enumerate(zip(got, want)):
+        assert (gm, gs, gbits) == (wm, ws, wbits), \
+            f"word {i}: memory {gm:#x}/{gs:#x} ({gbits} bits), sent {wm:#x}/{ws:#x} ({wbits} bits)"
+        assert rec.partial == int(wbits < segments_width(segments, i)), f"word {i}: partial flag"
+    # sigrok-cli, each setting on its own stretch of the dump.
+    settings = [(mode, width, lsb, cs_pol, t_from, t_to)
+                for mode, width, lsb, cs_pol, _, t_from, t_to in segments]
+    total = bench.sigrok_check(records, settings, ts_to_ns(bench, session.arm_cycle))
+    assert total == len(want) - count_partials(segments), f"sigrok matched {total} full words"
+    for name in ("cp_mode_0_3", "cp_msb_lsb", "cp_cs_pol", "cp_long_transfer",
+                 "cp_partial_word", "cp_sigrok_match"):
+        bench.cover(name)
+
+
+def segments_width(segments, index):
+    for seg in segments:
+        if index < len(seg[4]):
+            return seg[1]
+        index -= len(seg[4])
+    raise IndexError(index)
+
+
+def count_partials(segments):
+    return sum(1 for seg in segments for w in seg[4] if w[2] < seg[1])
+
+
+def ts_to_ns(bench, arm_cycle):
+    """Raw time (ns) between the clock edges around which a record's first
+    sampling edge was sampled: ts names cycle ts + arm + 1, whose closing edge
+    first saw the new SCLK level."""
+    def conv(ts):
+        cycle = ts + arm_cycle + 1
+        return (bench.edge_ps(cycle + 1) - 10_000) / 1000
+    return conv
+
+
+async def transfers(bench, mode, cs_pol, nbits_list, half=60, gap=120, **kw):
+    rng = bench.rng
+    wave = bench.wave(30)
+    for nbits in nbits_list:
+        wave.idle(rng.randrange(20))
+        wave.transfer(mode, cs_pol, [rng.randrange(2) for _ in range(nbits)],
+                      [rng.randrange(2) for _ in range(nbits)], half, legal_skew(rng, half),
+                      legal_skew(rng, half), gap=gap, **kw)
+    await bench.play(wave)
+
+
+@cocotb.test()
+async def test_bad_input(dut):
+    """Partial words of every length, a release right after a full word, SCLK
+    edges in the assertion and release cycles, stray edges before
+    transfers, chip-select glitches, SCLK and data glitches with and without
+    the filter, record line selection, clamped widths, CS active at enable,
+    a polarity change on a steady line, applies during a transfer (changed
+    and unchanged); memory, trig_o and stray_cnt_o against the model.
+    Cover points: cp_partial_word, cp_release_no_bits, cp_edge_in_start_cycle,
+    cp_edge_in_release_cycle, cp_stray_count, cp_stray_flag, cp_cs_glitch,
+    cp_sclk_glitch_filtered, cp_filter_off, cp_rec_lines, cp_width_4_16
+    (clamp), cp_cs_active_at_enable, cp_cs_pol_change_steady,
+    cp_cfg_apply_in_transfer, cp_cfg_apply_same, cp_words_two_cycles_apart,
+    cp_filter_len_change; a disabled decoder; applies in consecutive cycles."""
+    bench = SpiBench(dut, "spi-bad-input")
+    rng = bench.rng
+    await setup(bench, BusCfg(enable=1, width=7, trig_word_n=1))
+    # partial words of 1..W-1 bits after a full word; a release right after two words
+    await transfers(bench, 0, 0, [7 + k for k in range(1, 7)] + [14])
+    # SCLK edge in the CS assertion cycle and in the release cycle
+    await transfers(bench, 0, 0, [9, 9, 7], setup=4, hold=5)
+    # stray edges (both directions) before transfers; the flag on the next first word only
+    for count in (1, 2, 5):
+        wave = bench.wave(20)
+        wave.stray(count)
+        await bench.play(wave)
+        await transfers(bench, 0, 0, [14])
+    # chip-select glitches: one long enough to be seen, one shorter than a clock
+    await transfers(bench, 0, 0, [21], cs_glitch=(9, 30))
+    await transfers(bench, 0, 0, [21], cs_glitch=(12, 7))
+    await transfers(bench, 0, 0, [21], cs_glitch=(3, 45))
+    # SCLK and MOSI glitches, filter off: an extra bit or a wrong one
+    task = cocotb.start_soon(transfers(bench, 0, 0, [28], half=100))
+    await bench.glitch(SCLK, 900, 30)
+    await bench.glitch(MOSI, 1400, 30)
+    await task
+    # filter 2 at a slower clock: a one-sample glitch on every line is removed
+    bus = BusCfg(enable=1, width=7, filter_len=2)
+    await bench.apply(bus, RING)
+    await ClockCycles(dut.clk_i, 4)
+    task = cocotb.start_soon(transfers(bench, 0, 0, [28], half=100))
+    for line in (SCLK, MOSI, MISO, CS):
+        await bench.glitch(line, 300, 15)
+    await task
+    bench.cover("cp_sclk_glitch_filtered")
+    # record lines: MOSI only, MISO only, code 3 (BOTH); clamped widths 2 and
+    # 20; the second word of each transfer fires (trigger bit in its first record)
+    for rec_lines, width in ((REC_MOSI, 5), (REC_MISO, 2), (3, 20), (REC_BOTH, 31)):
+        await bench.apply(BusCfg(enable=1, width=width, rec_lines=rec_lines, mode=1,
+                                 trig_word_n=2), RING)
+        await ClockCycles(dut.clk_i, 4)
+        await move_idle(bench, 1, 0)
+        await transfers(bench, 1, 0, [16 + 3, 4])
+    bench.cover("cp_rec_lines")
+    # disabled: traffic gives no words, records, triggers or stray counts
+    await bench.apply(BusCfg(enable=0, width=8, trig_word_n=1), RING)
+    await ClockCycles(dut.clk_i, 4)
+    await move_idle(bench, 0, 0)
+    await transfers(bench, 0, 0, [8, 17])
+    wave = bench.wave(20)
+    wave.stray(3)
+    await bench.play(wave)
+    # filter length changed while line changes are inside the filter, by
+    # applies in consecutive cycles (one of them in the adoption cycle)
+    await bench.apply(BusCfg(enable=1, width=8, filter_len=5), RING)
+    await ClockCycles(dut.clk_i, 4)
+    task = cocotb.start_soon(transfers(bench, 0, 0, [16], half=140))
+    await Timer(1500, unit="ns")
+    configs = [(BusCfg(enable=1, width=8, filter_len=(9, 1, 3, 6)[i % 4]), RING)
+               for i in range(rng.randint(30, 40))]
+    await bench.apply_burst(configs)
+    await task
+    wave = bench.wave(20)
+    for i in range(12):
+        wave.set(wave.t + 25 * i, MOSI, i & 1)
+        wave.set(wave.t + 25 * i + 10, SCLK, i & 1)
+    wave.idle(400)
+    apply_task = cocotb.start_soon(bench.apply_burst(
+        [(BusCfg(enable=1, width=8, filter_len=(2, 7, 0, 4)[i % 4]), RING) for i in range(9)]))
+    await bench.play(wave)
+    await apply_task
+    await transfers(bench, 0, 0, [8], half=200)
+    await bench.apply(BusCfg(enable=1, width=8), RING)
+    await ClockCycles(dut.clk_i, 4)
+    bench.cover("cp_filter_len_change")
+    # CS active when enabled, and a polarity change on a steady line
+    await bench.apply(BusCfg(enable=0, width=8), RING)
+    await ClockCycles(dut.clk_i, 4)
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 0)
+    wave.idle(100)
+    await bench.play(wave)
+    await bench.apply(BusCfg(enable=1, width=8), RING)
+    await ClockCycles(dut.clk_i, 6)
+    wave = bench.wave(20)
+    wave.stray(4)       # clock while CS is active but no transfer has started
+    wave.set(wave.t, CS, 1)
+    wave.idle(200)
+    await bench.play(wave)
+    await transfers(bench, 0, 0, [8])
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 1)
+    await bench.play(wave)
+    await bench.apply(BusCfg(enable=1, width=8, cs_pol=1), RING)   # CS steady high: active now
+    await ClockCycles(dut.clk_i, 8)
+    await transfers(bench, 0, 1, [8])  # asserts from high: first a release is needed
+    await move_idle(bench, 0, 1)
+    await transfers(bench, 0, 1, [8, 8])
+    # applies during a transfer: a changed one waits for the release, an unchanged one adopts
+    same = BusCfg(enable=1, width=8, cs_pol=1)
+    task = cocotb.start_soon(transfers(bench, 0, 1, [24], half=100))
+    await Timer(1000, unit="ns")
+    await bench.apply(same, RING)
+    await Timer(800, unit="ns")
+    await bench.apply(BusCfg(enable=1, width=6, cs_pol=1), RING)
+    await task
+    await transfers(bench, 0, 1, [12])
+    # partial words two cycles apart: CS asserted with a rising SCLK edge in
+    # one clock and released with the falling edge in the next, six times
+    await bench.apply(BusCfg(enable=1, width=4), RING)
+    await ClockCycles(dut.clk_i, 4)
+    await move_idle(bench, 0, 0)
+    wave = bench.wave(40)
+    t = wave.t + (wave.edge_phase + 5 - wave.t) % 20
+    for i in range(6):
+        wave.set(t + 40 * i, CS, 0)
+        wave.set(t + 40 * i, SCLK, 1)
+        wave.set(t + 40 * i, MOSI, i & 1)
+        wave.set(t + 40 * i + 20, CS, 1)
+        wave.set(t + 40 * i + 20, SCLK, 0)
+    wave.t = t + 400
+    await bench.play(wave)
+    await ClockCycles(dut.clk_i, 50)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    finish_checks(bench, pred)
+    words = [w for w in pred.words if w.valid]
+    assert any(w.partial for w in words) and any(w.stray for w in words)
+    assert any(w.count + 1 == 1 and w.partial for w in words)
+    gaps = [b.cycle - a.cycle for a, b in zip(words, words[1:])]
+    assert min(gaps) == 2, f"closest words {min(gaps)} cycles apart"
+    bench.log.info("words: %d, partial %d, with stray %d, closest two %d cycles apart",
+                   len(words), sum(w.partial for w in words), sum(w.stray for w in words),
+                   min(gaps))
+    for name in ("cp_release_no_bits", "cp_edge_in_start_cycle", "cp_edge_in_release_cycle",
+                 "cp_stray_count", "cp_stray_flag", "cp_cs_glitch", "cp_filter_off",
+                 "cp_cs_active_at_enable", "cp_cs_pol_change_steady",
+                 "cp_cfg_apply_in_transfer", "cp_cfg_apply_same"):
+        bench.cover(name)
+
+
+@cocotb.test()
+async def test_spimaster(dut):
+    """cocotbext-spi's SpiMaster drives bursts of three words (one transfer,
+    CS held) and single words in every mode, widths 8 and 12, MSB and LSB
+    first, both CS polarities; the bench drives MISO. MOSI words in memory
+    equal the words written; memory equals the model; sigrok-cli agrees.
+    Cover points: cp_long_transfer, cp_sigrok_match."""
+    bench = SpiBench(dut, "spi-master", record_lines=True)
+    rng = bench.rng
+    await setup(bench, BusCfg(enable=1, trig_word_n=1))
+    written, settings = [], []
+    for mode in range(4):
+        for width, lsb, cs_pol in ((8, 0, 0), (12, 1, 1)):
+            await bench.apply(BusCfg(enable=1, mode=mode, width=width, lsb_first=lsb,
+                                     cs_pol=cs_pol, trig_word_n=int(not settings)), RING)
+            await ClockCycles(dut.clk_i, 4)
+            await move_idle(bench, mode, cs_pol)
+            await Timer(3, unit="ns")
+            t_from = int(bench.now_ns() * 1000)
+            master = bench.spi_master(mode, width, lsb, cs_pol, 5e6)
+            words = [rng.randrange(1 << width) for _ in range(4)]
+            dut.spi_miso.value = rng.randrange(2)
+            await master.write(words[:3], burst=True)
+            await Timer(300, unit="ns")
+            await master.write(words[3:])
+            await Timer(500, unit="ns")
+            master._run_coroutine_obj.cancel()
+            written += words
+            settings.append((mode, width, lsb, cs_pol, t_from, int(bench.now_ns() * 1000)))
+    await ClockCycles(dut.clk_i, 50)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    session, records = finish_checks(bench, pred)
+    mosi = [SpiRecord.unpack(r).data for r in records if SpiRecord.unpack(r).line == 0]
+    assert mosi == written, \
+        f"MOSI words {[hex(v) for v in mosi]}, written {[hex(v) for v in written]}"
+    total = bench.sigrok_check(records, settings, ts_to_ns(bench, session.arm_cycle))
+    assert total == len(written)
+    bench.cover("cp_sigrok_match")
+
+
+@cocotb.test()
+async def test_stray_saturation(dut):
+    """65,540 SCLK edges while CS is inactive: stray_cnt_o counts them and
+    stops at 65,535; the next arm clears it (spec 4.5, read directly).
+    Cover point: cp_stray_count (saturation)."""
+    bench = SpiBench(dut, "spi-stray-saturation")
+    await setup(bench, BusCfg(enable=1))
+    wave = bench.wave(20)
+    wave.stray(1000, half_ns=30)
+    await bench.play(wave)
+    await ClockCycles(dut.clk_i, 6)
+    assert int(dut.stray_cnt_o.value) == 1000, f"stray_cnt_o {int(dut.stray_cnt_o.value)}"
+    wave = bench.wave(20)
+    wave.stray(65540 - 1000, half_ns=30)
+    await bench.play(wave)
+    await ClockCycles(dut.clk_i, 6)
+    assert int(dut.stray_cnt_o.value) == 65535, f"stray_cnt_o {int(dut.stray_cnt_o.value)}"
+    await bench.set_arm(0)
+    await ClockCycles(dut.clk_i, 10)
+    await bench.set_arm(1)
+    await ClockCycles(dut.clk_i, 4)
+    assert int(dut.stray_cnt_o.value) == 0, "stray_cnt_o not cleared by the arm"
+    bench.cover("cp_stray_count")
+
+
+@cocotb.test()
+async def test_cs_tied_active(dut):
+    """cs_ni held at its active level from reset on (a bus without chip
+    select, spec 1.4): the decoder, enabled after reset, never sees an
+    assertion edge (spec 4.2), so 200 clocked bits give no word, no record,
+    no trigger and no stray count; memory, trig_o and stray_cnt_o against
+    the model."""
+    bench = SpiBench(dut, "spi-cs-tied")
+    await bench.start(cs_idle=0)
+    bench.clear_memory(RING.ring_base, 1 << 12)
+    await bench.apply(BusCfg(enable=1, trig_word_n=1, trig_partial_en=1), RING)
+    await ClockCycles(dut.clk_i, 4)
+    await bench.set_arm(1)
+    await ClockCycles(dut.clk_i, 4)
+    wave = bench.wave(20)
+    for i in range(200):
+        wave.set(wave.t + 80 * i, MOSI, bench.rng.randrange(2))
+        wave.set(wave.t + 80 * i + 40, SCLK, 1)
+        wave.set(wave.t + 80 * i + 80, SCLK, 0)
+    wave.t += 80 * 200 + 100
+    await bench.play(wave)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    assert not pred.words, f"the model decoded {len(pred.words)} words"
+    finish_checks(bench, pred)
+    assert int(dut.wr_ptr_o.value) == RING.ring_base and int(dut.stray_cnt_o.value) == 0
+
+
+# ------------------------------------------------------------------ triggers
+TRIG_RING = GlbCfg(ring_base=0x2000_0000, ring_size=1 << 20, pre_depth=16, flush_timeout=20,
+              trig_mode=TRIG_PULSE)
+
+
+def bits_of(value, width, lsb_first):
+    return [(value >> (k if lsb_first else width - 1 - k)) & 1 for k in range(width)]
+
+
+def matches(word, pat, mask, width):
+    keep = mask & ((1 << width) - 1)
+    return (word & keep) == (pat & keep)
+
+
+def scan_hits(transfer_words, bus):
+    """Expected hits (transfer index, word index) from the words sent, per
+    spec 5.1 read directly: full words only, history within a transfer."""
+    width = min(max(bus.width, 4), 16)
+    lp = min(bus.pat_len, 4)
+    hits = set()
+    for t, (words, partial_bits) in enumerate(transfer_words):
+        for j in range(len(words)):
+            hit = False
+            if lp and j + 1 >= lp:
+                seq = words[j - lp + 1:j + 1]
+                hit = all(matches(seq[i][0], bus.pat_mosi[i], bus.mask_mosi[i], width)
+                          and matches(seq[i][1], bus.pat_miso[i], bus.mask_miso[i], width)
+                          for i in range(lp))
+            if bus.trig_word_n and j == bus.trig_word_n - 1:
+                hit = True
+            if hit:
+                hits.add((t, j))
+        if partial_bits and bus.trig_partial_en:
+            hits.add((t, len(words)))
+    return hits
+
+
+class Trig:
+    def __init__(self, dut, name):
+        self.bench = SpiBench(dut, name)
+        self.rng = self.bench.rng
+        self.blocks = []     # (bus, transfer words, first cycle, last cycle)
+
+    async def start(self):
+        bench = self.bench
+        await bench.start()
+        bench.clear_memory(TRIG_RING.ring_base, 1 << 16)
+        await bench.apply(BusCfg(enable=1), TRIG_RING)
+        await ClockCycles(bench.dut.clk_i, 4)
+        await bench.set_arm(1)
+        await ClockCycles(bench.dut.clk_i, 6)
+
+    async def block(self, bus, transfers, half=40):
+        """transfers: [(words [(mosi, miso)], partial bits [(mosi bit, miso bit)])]."""
+        bench, rng = self.bench, self.rng
+        await bench.apply(bus, TRIG_RING)
+        await ClockCycles(bench.dut.clk_i, 4)
+        mode, cs_pol = bus.mode & 3, bus.cs_pol
+        wave = bench.wave(20)
+        wave.set(wave.t, CS, 1 - cs_pol)
+        wave.set(wave.t + 30, SCLK, (mode >> 1) & 1)
+        wave.idle(200)
+        await bench.play(wave)
+        first = bench.cycle_now()
+        width = min(max(bus.width, 4), 16)
+        wave = bench.wave(20)
+        for words, partial in transfers:
+            bm, bs = [], []
+            for mosi, miso in words:
+                bm += bits_of(mosi, width, bus.lsb_first)
+                bs += bits_of(miso, width, bus.lsb_first)
+            bm += [p[0] for p in partial]
+            bs += [p[1] for p in partial]
+            wave.idle(rng.randrange(20))
+            d = rng.choice([-(half - 22), half - 2, 0])
+            wave.transfer(mode, cs_pol, bm, bs, half, d, d, gap=half + 60)
+        await bench.play(wave)
+        await ClockCycles(bench.dut.clk_i, 10)
+        self.blocks.append((bus, transfers, first, bench.cycle_now()))
+
+    def rand_word(self, width):
+        return (self.rng.randrange(1 << width), self.rng.randrange(1 << width))
+
+    async def finish(self, expect_latency):
+        bench = self.bench
+        await ClockCycles(bench.dut.clk_i, 30)
+        await bench.disarm_and_drain()
+        pred = bench.predict()
+        session = pred.sessions[0]
+        bench.check_session(session, TRIG_RING)
+        observed = bench.check_trig(pred)
+        bench.check_stray(pred)
+        bench.check_axi()
+        latencies = {}
+        total_hits = 0
+        for bus, transfers, first, last in self.blocks:
+            words = [w for w in pred.words if first <= w.cycle <= last]
+            # group the model's words by transfer (sof starts one)
+            per_t, current = [], None
+            for w in words:
+                if w.sof:
+                    current = []
+                    per_t.append(current)
+                current.append(w)
+            assert len(per_t) == len(transfers), \
+                f"block at {first}: model saw {len(per_t)} transfers, {len(transfers)} sent"
+            got = {(t, j) for t, ws in enumerate(per_t) for j, w in enumerate(ws) if w.hit}
+            want = scan_hits(transfers, bus)
+            assert got == want, (f"block at cycle {first}: model hits {sorted(got)}, "
+                                 f"scan of the words sent {sorted(want)}")
+            total_hits += len(got)
+            # S2: trig_o against the sampling edge of the last bit on the
+            # synchronized clock (for a partial word: the release on the
+            # synchronized CS).
+            samp_level = int(bus.mode & 3 in (0, 3))
+            act = bus.cs_pol
+            for w in words:
+                if not w.hit:
+                    continue
+                c = w.cycle
+                if w.partial:
+                    while not ((pred.sync[c] >> CS) & 1 != act
+                               and (pred.sync[c - 1] >> CS) & 1 == act):
+                        c -= 1
+                else:
+                    while not ((pred.sync[c] >> SCLK) & 1 == samp_level and
+                               (pred.sync[c - 1] >> SCLK) & 1 != samp_level):
+                        c -= 1
+                rise = next(n for n in range(w.cycle, w.cycle + 8) if observed[n])
+                key = ("partial" if w.partial else "nth" if bus.trig_word_n else
+                       f"pat{bus.pat_len}", bus.mode & 3, min(max(bus.width, 4), 16),
+                       bus.filter_len)
+                latencies.setdefault(key, set()).add(rise - c)
+        figures = sorted({v for vals in latencies.values() for v in vals})
+        bench.log.info("S2: %d hits; latency from the synchronized sampling edge: %s clocks "
+                       "(per kind, mode, width, filter: %s)", total_hits, figures,
+                       {k: sorted(v) for k, v in sorted(latencies.items())})
+        for key, vals in latencies.items():
+            assert vals == {expect_latency(key[3])}, f"{key}: latency {sorted(vals)}"
+            assert max(vals) <= 3, f"{key}: latency {sorted(vals)} above the requirement's 3"
+        return pred, total_hits
+
+
+def pattern_transfers(trig, bus, count, seq_prob=0.5, max_words=6, lead=None):
+    """Random transfers of full words that contain the pattern's sequence
+    (with its masked-off bits random) in about seq_prob of them."""
+    rng = trig.rng
+    width = min(max(bus.width, 4), 16)
+    lp = min(bus.pat_len, 4)
+    out = []
+    for _ in range(count):
+        words = [trig.rand_word(width) for _ in range(rng.randint(1, max_words))]
+        if lp and rng.random() < seq_prob:
+            seq = []
+            for i in range(lp):
+                mm, ms = trig.rand_word(width)
+                mm = (mm & ~bus.mask_mosi[i]) | (bus.pat_mosi[i] & bus.mask_mosi[i])
+                ms = (ms & ~bus.mask_miso[i]) | (bus.pat_miso[i] & bus.mask_miso[i])
+                seq.append((mm & ((1 << width) - 1), ms & ((1 << width) - 1)))
+            pos = rng.randint(0, len(words))
+            words = words[:pos] + seq + words[pos:]
+        out.append((words, []))
+    return out
+
+
+@cocotb.test()
+async def test_patterns(dut):
+    """Pattern lengths 1..4 on MOSI, MISO and both under random masks, every
+    mode, widths 4, 8, 13, 16, MSB/LSB first, both CS polarities; overlaps,
+    a sequence split by a release, mask bits above the width; trigger
+    latency one clock after the synchronized sampling edge everywhere.
+    Cover points: cp_pattern_len_1_4, cp_pattern_overlap,
+    cp_pattern_across_cs, cp_pattern_mask_above_width,
+    cp_trigger_first_record, cp_s2_trig_latency (patterns)."""
+    trig = Trig(dut, "spi-trig-patterns")
+    rng = trig.rng
+    await trig.start()
+    index = 0
+    for mode in range(4):
+        for width in (4, 8, 13, 16):
+            for where in ("mosi", "miso", "both"):
+                lp = 1 + index % 4
+                index += 1
+                full = (1 << width) - 1
+                bus = BusCfg(enable=1, mode=mode, width=width, lsb_first=rng.randrange(2),
+                             cs_pol=rng.randrange(2), pat_len=lp)
+                for i in range(lp):
+                    # a few mask bits off; bits above the width set at random
+                    above = rng.randrange(1 << 16) & ~full
+                    if where in ("mosi", "both"):
+                        bus.mask_mosi[i] = (full & ~(1 << rng.randrange(width))) | above
+                        bus.pat_mosi[i] = rng.randrange(1 << 16)
+                    if where in ("miso", "both"):
+                        bus.mask_miso[i] = (full & ~(1 << rng.randrange(width))) | above
+                        bus.pat_miso[i] = rng.randrange(1 << 16)
+                await trig.block(bus, pattern_transfers(trig, bus, 4))
+    # overlapping occurrences: pattern A A, words A A A (and A A A A)
+    bus = BusCfg(enable=1, width=8, pat_len=2, pat_mosi=[0x5A, 0x5A, 0, 0],
+                 mask_mosi=[0xFF, 0xFF, 0, 0])
+    await trig.block(bus, [([(0x5A, 1), (0x5A, 2), (0x5A, 3)], []),
+                           ([(0x11, 0), (0x5A, 0), (0x5A, 0), (0x5A, 0), (0x5A, 0)], [])])
+    # a sequence split by a release does not hit; a partial word does not move the history
+    bus = BusCfg(enable=1, width=8, pat_len=3, pat_mosi=[0x01, 0x02, 0x03, 0],
+                 mask_mosi=[0xFF, 0xFF, 0xFF, 0])
+    await trig.block(bus, [([(0x01, 0), (0x02, 0)], []), ([(0x03, 0)], []),
+                           ([(0x01, 0), (0x02, 0)], [(1, 1), (0, 0)]), ([(0x03, 0)], []),
+                           ([(0x01, 0), (0x02, 0), (0x03, 0)], [])])
+    # mask and pattern bits above the width are never compared
+    bus = BusCfg(enable=1, width=5, pat_len=1, pat_mosi=[0xFFE5, 0, 0, 0],
+                 mask_mosi=[0xFFFF, 0, 0, 0], pat_miso=[0x8000, 0, 0, 0],
+                 mask_miso=[0xF000, 0, 0, 0])
+    await trig.block(bus, [([(0x05, 0x1F), (0x04, 0), (0x05, 0)], [])])
+    pred, hits = await trig.finish(lambda filter_len: 1 + filter_len)
+    assert hits > 40
+    recs = [SpiRecord.unpack(r) for r in pred.sessions[0].expected]
+    assert any(r.trigger for r in recs) and not any(r.trigger and r.line == 1 for r in recs), \
+        "trigger bit only in the first record (MOSI) of a word"
+    for name in ("cp_pattern_len_1_4", "cp_pattern_overlap", "cp_pattern_across_cs",
+                 "cp_pattern_mask_above_width", "cp_trigger_first_record",
+                 "cp_s2_trig_latency"):
+        trig.bench.cover(name)
+
+
+@cocotb.test()
+async def test_nth_partial(dut):
+    """The n-th word of a transfer (n = 1, 2, 255; the n-th one partial does
+    not fire) and partial-word triggers after 1..W-1 bits, in every mode;
+    patterns with the line filter at 2 (latency 1 + L from the synchronized
+    edge). Cover points: cp_nth_word, cp_partial_trigger,
+    cp_s2_trig_latency (n-th and partial)."""
+    trig = Trig(dut, "spi-trig-nth-partial")
+    rng = trig.rng
+    await trig.start()
+    for mode in range(4):
+        width = (4, 8, 13, 16)[mode]
+        for n in (1, 2):
+            bus = BusCfg(enable=1, mode=mode, width=width, trig_word_n=n,
+                         lsb_first=mode & 1)
+            transfers = [([trig.rand_word(width) for _ in range(k)], []) for k in (1, 2, 3)]
+            # the n-th word partial: no trigger
+            transfers.append(([trig.rand_word(width) for _ in range(n - 1)],
+                              [(1, 0)] * (width - 1)))
+            await trig.block(bus, transfers)
+        bus = BusCfg(enable=1, mode=mode, width=width, trig_partial_en=1, cs_pol=mode >> 1)
+        transfers = [([trig.rand_word(width) for _ in range(rng.randint(0, 2))],
+                      [(rng.randrange(2), rng.randrange(2))] * k) for k in range(1, width)]
+        await trig.block(bus, transfers)
+    bus = BusCfg(enable=1, width=4, trig_word_n=255)
+    await trig.block(bus, [([trig.rand_word(4) for _ in range(256)], []),
+                           ([trig.rand_word(4) for _ in range(254)], [])])
+    # filter length 2: every latency is 1 + 2 clocks from the synchronized edge
+    for mode in range(4):
+        bus = BusCfg(enable=1, mode=mode, width=8, filter_len=2, pat_len=2,
+                     pat_mosi=[0xA5, 0x3C, 0, 0], mask_mosi=[0xFF, 0xFF, 0, 0],
+                     trig_partial_en=1)
+        await trig.block(bus, pattern_transfers(trig, bus, 4, seq_prob=0.8) +
+                         [([trig.rand_word(8)], [(1, 1)] * 3)], half=60)
+    await trig.finish(lambda filter_len: 1 + filter_len)
+    for name in ("cp_nth_word", "cp_partial_trigger", "cp_s2_trig_latency"):
+        trig.bench.cover(name)
