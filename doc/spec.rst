@@ -1031,14 +1031,24 @@ induction step over k steps, with the lemmas named in the row proved in the
 same task. Every trace starts in reset; reset may come again at any time. The
 wrappers' ``assume`` statements are the neighbours' and the AXI slave's
 obligations, each commented in the wrapper: the controller arms only with the
-writer idle and latches the global fields at the arm; the buffer count falls
-only by the writer's reads or an arm; the slave answers a burst only after
-its AW and last-W handshakes; the writer frees only entries it has read; no
-bus error reaches the controller in PRETRIG. Each property is also a
-concurrent assertion in the RTL (last column), checked in every simulation of
-``make test``. A cover task per unit shows the proved situations are reached
-(two bursts open, a 4 KB split, an error with a burst open, a full ring, a
-two-sample pulse, an adoption, a halt and a re-arm), so no proof is vacuous.
+writer idle and latches the global fields at the arm (``ring_base`` passes
+through in the arm cycle, the fields read from ``glb_cfg_o`` change in the
+cycle after it); the buffer count falls only by the writer's reads or an arm;
+the slave answers a burst only after its AW and last-W handshakes; the writer
+frees only entries it has read; no bus error reaches the controller in
+PRETRIG; the flush after a disarm (``flush_capt``) comes with neither
+``store`` nor ``pretrig``. All other inputs are free: the controller's
+``stored``, ``inflight`` and ``push_capt`` inputs, the writer's
+``trig_lost_i`` and read data, the channel's pending copy, ``capture_i`` and
+``fire_i``. Each property is also a concurrent assertion in the RTL (last
+column), checked in every simulation of ``make test``. A cover task per unit
+shows the proved situations are reached (two bursts open, a 4 KB split, an
+error with a burst open, a trigger address made valid, a flagged beat after a
+lost trigger record, a full ring, a write in the flush after a disarm, a
+two-sample pulse, an adoption, an unchanged adoption inside a frame, an
+adoption in BREAK_WAIT or LINE_WAIT, a halt and a re-arm, an event that does
+not fire, a capture ended by its count with ``done_o``, the end of a flush
+after a disarm), so no proof is vacuous.
 
 Parameters: writer BURST_LEN 4, MAX_OUTSTANDING 2, PTR_W 4; ring PRE_DEPTH 4
 and 32 (the default); channel OVERSAMPLE 8, ACC_W 16; controller N_CH 2.
@@ -1048,10 +1058,20 @@ set only widths and compare constants (the 4 KB and ring-end limits are
 32-bit arithmetic at any BURST_LEN; the ring pointers are the same for every
 power of two, proved at 4 and 32; the channel's adoption does not depend on
 the oversampling or accumulator width; hits are ORed over N_CH).
-MAX_OUTSTANDING 1 is not proved. The writer
+MAX_OUTSTANDING 1 is not proved. The writer's trigger-address rows are
+proved in a task of their own (PDR), apart from its AXI4 rows, so that each
+search stays short; the channel's ``p_clear_only_on_change`` is proved by
+k-induction because PDR did not finish within five minutes on its compare of
+the whole configuration. The writer
 at its default parameters is not part of ``make formal``: PDR had not
 finished after five minutes there. In the ring rows, PDR is the proof at
 PRE_DEPTH 4 and k-ind. 3 the one at 32.
+
+"Nothing is stored after the post-trigger count stops" is proved in two
+halves: the controller raises neither ``store_o`` nor ``flush_capt_o`` once
+``stop`` is set (``p_stop_stores_nothing``), and the buffer writes a push
+only with ``store``, or with ``flush_capt`` and ``push_capt``
+(``p_flush_write_captured``); the top level connects the one to the other.
 
 ============================= ============== ============= ==================================================
 property                      unit           proof         meaning; RTL assertion
@@ -1079,6 +1099,17 @@ property                      unit           proof         meaning; RTL assertio
                                                            ``a_start_idle``
 ``p_wr_ptr_frozen``           writer         PDR           ``wr_ptr_o`` frozen after a slave error;
                                                            ``a_wr_ptr_frozen``
+``p_trig_valid_rise``         writer         PDR           ``trig_addr_valid_o`` rises only the cycle after
+                                                           the OKAY (or EXOKAY) response that commits the
+                                                           burst of the capture's first flagged W beat (no
+                                                           error response earlier in the capture), counted
+                                                           at the ports; ``a_trig_valid_rise`` with
+                                                           ``a_trig_valid_ok``
+``p_trig_valid_on_commit``    writer         PDR           and it does rise then;
+                                                           ``a_trig_valid_on_commit``
+``p_trig_valid_not_lost``     writer         PDR           it never sets in a capture whose trigger record
+                                                           was reported lost (``trig_lost_i``) before any
+                                                           flagged beat; ``a_trig_valid_not_lost``
 ``p_no_write_when_full``      ring           PDR, k-ind. 3 no write when full; ``a_no_write_when_full``
 ``p_held_le_depth``           ring           PDR, k-ind. 3 at most 2 x PRE_DEPTH held; ``a_held_le_depth``
 ``p_rd_only_avail``           ring           PDR, k-ind. 3 the RAM is read only at a written, unread entry,
@@ -1092,6 +1123,9 @@ property                      unit           proof         meaning; RTL assertio
 ``p_pretrig_keeps_newest``    ring           PDR, k-ind. 3 before the trigger every push kept (pre_depth not
                                                            0), the oldest discarded exactly at pre_depth;
                                                            ``a_pretrig_keeps_newest``
+``p_flush_write_captured``    ring           PDR, k-ind. 3 with ``store`` low (always so in FLUSH) a push
+                                                           is written only with ``flush_capt`` and
+                                                           ``push_capt``; ``a_flush_write_captured``
 ``p_halt_on_bus_err``         controller     PDR           a bus error while capturing or flushing halts;
                                                            ``a_halt_on_bus_err``
 ``p_arm_only_idle``           controller     PDR           an arm only with ``arm_i`` high, the writer idle,
@@ -1099,17 +1133,37 @@ property                      unit           proof         meaning; RTL assertio
 ``p_state_legal``             controller     PDR           named states only; ``a_state_legal``
 ``p_halt_drops_arm``          controller     PDR           an arm pending at a halt is dropped;
                                                            ``a_halt_drops_arm``
-``p_trig_after_event``        controller     PDR           ``trig_o`` the cycle after each trigger event;
-                                                           ``a_trig_after_event``
+``p_trig_after_event``        controller     PDR           ``trig_o`` the cycle after each firing event
+                                                           (section 5.3); ``a_trig_after_event``
+``p_trig_rise_after_event``   controller     PDR           ``trig_o`` rises only the cycle after a firing
+                                                           event; ``a_trig_rise_on_firing``
+``p_fire_held``               controller     PDR           ``fire`` never falls within a capture, only when
+                                                           an arm takes effect; ``a_fire_monotonic``
+``p_stop_stores_nothing``     controller     PDR           once the post-trigger count has stopped the
+                                                           capture, neither ``store_o`` nor
+                                                           ``flush_capt_o``; ``a_stop_stores_nothing``
+``p_done_after_count``        controller     PDR           ``done_o`` only with ``stop`` set, in IDLE;
+                                                           ``a_done_after_count`` with ``a_done_in_idle``
+``p_flush_end_no_inflight``   controller     PDR           a flush not stopped by the count, with
+                                                           ``ring_size`` of 8 or more, ends only after a
+                                                           cycle with no channel's ``inflight`` and no
+                                                           ``push_capt``;
+                                                           ``a_flush_end_nothing_in_flight``
 ``p_active_change_at_idle``   channel        PDR           the active configuration changes only after a
                                                            cycle at an idle point (HUNT, BREAK_WAIT,
                                                            LINE_WAIT); ``a_active_change_at_idle`` with
                                                            ``a_idle_at_idle_point``
 ``p_active_held``             channel        PDR           it changes only on an adoption; ``a_active_held``
-``p_adopt_at_idle``           channel        PDR           an adoption needs the pending flag and the idle
-                                                           flag; ``a_adopt_at_idle``
+``p_adopt_at_idle``           channel        PDR           an adoption that changes the settings (the
+                                                           receiver's ``adopt_i``, the matcher's
+                                                           ``clear_i``) needs the pending flag and the idle
+                                                           flag; ``a_change_at_idle``
 ``p_idle_flag_at_idle_point`` channel        PDR           the receiver's idle flag only at an idle point;
                                                            ``a_idle_at_idle_point`` (``ot_uart_rx``)
+``p_clear_only_on_change``    channel        k-ind. 4      an unchanged adoption never clears the trigger
+                                                           history: the matcher's ``clear_i`` always comes
+                                                           with a change of the active configuration;
+                                                           ``a_clear_only_on_change``
 ``p_pulse_no_flip``           glitch filter  PDR           from a saturated count, a pulse of at most two
                                                            tick samples never flips the output;
                                                            ``a_flip_needs_three``

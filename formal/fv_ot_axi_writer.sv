@@ -1,7 +1,9 @@
 // Formal wrapper for ot_axi_writer: the AXI4 write rules at the ports (AW and
 // W stable while stalled, WLAST on exactly the last beat, no burst across
 // 4 KB or the ring end, no new AW after a slave error, at most
-// MAX_OUTSTANDING bursts open) and reads only of available buffer entries.
+// MAX_OUTSTANDING bursts open), reads only of available buffer entries, and
+// the trigger address's valid flag (set only by the OKAY response that
+// commits the trigger beat's burst, never after a lost trigger record).
 
 module fv_ot_axi_writer
   import ot_pkg::*;
@@ -20,7 +22,8 @@ module fv_ot_axi_writer
     input logic                         flush_i,
     input logic     [        PTR_W-1:0] avail_i,
     input logic     [         RecW-1:0] rd_data_i,
-    input axi_rsp_t                     axi_rsp_i
+    input axi_rsp_t                     axi_rsp_i,
+    input logic                         trig_lost_i
 );
 
   localparam int unsigned BeatShift = 3;
@@ -37,31 +40,36 @@ module fv_ot_axi_writer
   logic                    bus_err_o;
   logic                    wrap_o;
   logic                    idle_o;
+  logic     [AxiAddrW-1:0] trig_addr_o;
+  logic                    trig_addr_valid_o;
 
   ot_axi_writer #(
       .BURST_LEN      (BURST_LEN),
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
       .PTR_W          (PTR_W)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (start_i),
-      .ring_base_i    (ring_base_i),
-      .ring_size_i    (ring_size_i),
-      .flush_timeout_i(flush_timeout_i),
-      .drain_i        (drain_i),
-      .flush_i        (flush_i),
-      .avail_i        (avail_i),
-      .rd_data_i      (rd_data_i),
-      .axi_rsp_i      (axi_rsp_i),
-      .rd_en_o        (rd_en_o),
-      .commit_o       (commit_o),
-      .commit_len_o   (commit_len_o),
-      .axi_req_o      (axi_req_o),
-      .wr_ptr_o       (wr_ptr_o),
-      .bus_err_o      (bus_err_o),
-      .wrap_o         (wrap_o),
-      .idle_o         (idle_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (start_i),
+      .ring_base_i      (ring_base_i),
+      .ring_size_i      (ring_size_i),
+      .flush_timeout_i  (flush_timeout_i),
+      .drain_i          (drain_i),
+      .flush_i          (flush_i),
+      .avail_i          (avail_i),
+      .rd_data_i        (rd_data_i),
+      .axi_rsp_i        (axi_rsp_i),
+      .trig_lost_i      (trig_lost_i),
+      .rd_en_o          (rd_en_o),
+      .commit_o         (commit_o),
+      .commit_len_o     (commit_len_o),
+      .axi_req_o        (axi_req_o),
+      .wr_ptr_o         (wr_ptr_o),
+      .bus_err_o        (bus_err_o),
+      .wrap_o           (wrap_o),
+      .idle_o           (idle_o),
+      .trig_addr_o      (trig_addr_o),
+      .trig_addr_valid_o(trig_addr_valid_o)
   );
 
   // Every trace starts in reset.
@@ -174,6 +182,47 @@ module fv_ot_axi_writer
     end
   end
 
+  // Trigger beat reference, from the ports: the first W beat of the capture
+  // with the record's trigger bit, or a lost trigger record reported before
+  // it; the responses still to come up to and including that beat's burst
+  // (responses come in order, one per burst, after its last beat); and the
+  // response that commits that burst (OKAY or EXOKAY, no error earlier in the
+  // capture). A flagged beat in the cycle of trig_lost_i is the trigger beat.
+  logic            ref_found_q;
+  logic            ref_lost_q;
+  logic [CntW-1:0] ref_wait_q;
+  logic            ref_trig_beat;
+  logic            ref_commit;
+  assign ref_trig_beat = w_fire && axi_req_o.w.data[RecTriggerBit] && !ref_found_q;
+  assign ref_commit = b_fire && (ref_wait_q == CntW'(1)) && !axi_rsp_i.b_resp[1] && !err_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_found_q <= 1'b0;
+      ref_lost_q  <= 1'b0;
+      ref_wait_q  <= '0;
+    end else if (start_i) begin
+      ref_found_q <= 1'b0;
+      ref_lost_q  <= 1'b0;
+      ref_wait_q  <= '0;
+    end else begin
+      if (ref_trig_beat) begin
+        ref_found_q <= 1'b1;
+        // Bursts complete on W and not answered, less this cycle's answer,
+        // and the trigger beat's own burst.
+        ref_wait_q  <= w_done_q - CntW'(b_fire) + CntW'(1);
+      end else begin
+        if (trig_lost_i && !ref_found_q) begin
+          ref_found_q <= 1'b1;
+          ref_lost_q  <= 1'b1;
+        end
+        if (b_fire && (ref_wait_q != '0)) begin
+          ref_wait_q <= ref_wait_q - CntW'(1);
+        end
+      end
+    end
+  end
+
   // ------------------------------------------------------------ environment
   logic [        PTR_W-1:0] avail_prev_q;
   logic                     rd_en_prev_q;
@@ -218,16 +267,22 @@ module fv_ot_axi_writer
         assume (!drain_i);
         assume ((ring_base_i == '0) && (ring_size_i == '0) && (flush_timeout_i == '0));
       end
-      // The global settings are latched at the arm (the arm cycle passes the
-      // new ones through), so they change only in a start cycle; the ring
-      // must not pass 2^32 (section 2.2).
+      // The global settings are latched at the arm: the ring base passes
+      // through in the arm cycle, so it changes only in a start cycle; the
+      // ring size and flush timeout are the latched copy, which changes only
+      // in the cycle after a start. Outside the start cycle (new base, old
+      // size) the ring must not pass 2^32 (section 2.2).
       if (!start_i) begin
         assume (ring_base_i == base_prev_q);
+      end
+      if (!start_prev_q) begin
         assume (ring_size_i == size_prev_q);
         assume (flush_timeout_i == timeout_prev_q);
       end
-      assume ((AxiAddrW + 1)'(base_aligned) + (AxiAddrW + 1)'(size_aligned) <= ((AxiAddrW + 1)'(1) <<
-              AxiAddrW));
+      if (!start_i) begin
+        assume ((AxiAddrW + 1)'(base_aligned) + (AxiAddrW + 1)'(size_aligned) <= ((AxiAddrW + 1)'(1)
+                << AxiAddrW));
+      end
       // The buffer's count: at most its depth, lowered only by the writer's
       // reads (one per read) or by the clear at an arm; pushes raise it.
       assume (avail_i <= BufferDepth);
@@ -295,8 +350,31 @@ module fv_ot_axi_writer
     end
   end
 
-  // Reachability: two bursts open, a burst cut at a 4 KB boundary, and an
-  // error answered with a burst still open.
+  // trig_addr_valid_o rises only in the cycle after the response that commits
+  // the trigger beat's burst, and does rise then; it never sets in a capture
+  // whose trigger record was reported lost before any flagged beat.
+  logic trig_valid_prev_q;
+  logic ref_commit_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trig_valid_prev_q <= 1'b0;
+      ref_commit_q      <= 1'b0;
+    end else begin
+      trig_valid_prev_q <= trig_addr_valid_o;
+      ref_commit_q      <= ref_commit && !start_i;
+    end
+  end
+  always_comb begin
+    if (rst_ni) begin
+      p_trig_valid_rise : assert (trig_valid_prev_q || !trig_addr_valid_o || ref_commit_q);
+      p_trig_valid_on_commit : assert (!ref_commit_q || trig_addr_valid_o);
+      p_trig_valid_not_lost : assert (!ref_lost_q || !trig_addr_valid_o);
+    end
+  end
+
+  // Reachability: two bursts open, a burst cut at a 4 KB boundary, an error
+  // answered with a burst still open, a trigger address made valid, and a
+  // flagged beat after a lost trigger record.
   always_comb begin
     if (rst_ni) begin
       c_two_open : cover (open_q == CntW'(MAX_OUTSTANDING));
@@ -304,6 +382,8 @@ module fv_ot_axi_writer
       cover (aw_new && (aw_beats < (AxiLenW + 1)'(BURST_LEN)) && (page_end == 13'(
           AxiBoundaryBytes)));
       c_err_with_open : cover (err_seen_q && (open_q != '0));
+      c_trig_valid : cover (trig_addr_valid_o && !trig_valid_prev_q);
+      c_trig_lost_then_flag : cover (ref_lost_q && w_fire && axi_req_o.w.data[RecTriggerBit]);
     end
   end
 

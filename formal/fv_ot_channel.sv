@@ -1,5 +1,6 @@
 // Formal wrapper for ot_channel: the active configuration changes only when
-// the receiver is at an idle point (HUNT, BREAK_WAIT or LINE_WAIT).
+// the receiver is at an idle point (HUNT, BREAK_WAIT or LINE_WAIT), and an
+// adoption of unchanged settings never clears the trigger history.
 
 module fv_ot_channel
   import ot_pkg::*;
@@ -14,17 +15,21 @@ module fv_ot_channel
     input logic              pend_i,
     input logic    [TsW-1:0] ts_i,
     input logic              ts_clear_i,
+    input logic              capture_i,
+    input logic              fire_i,
     input logic              frame_ready_i
 );
 
   logic   adopt_o;
   logic   hit_o;
+  logic   inflight_o;
   logic   frame_valid_o;
   frame_t frame_o;
 
-  // The pending copy and flag, the time base and the packer's grant are free:
-  // the shadow may replace the pending copy at any time (the latest apply
-  // wins), so no assumption on them is needed.
+  // The pending copy and flag, the time base, the controller's capture and
+  // fire and the packer's grant are free: the shadow may replace the pending
+  // copy at any time (the latest apply wins), so no assumption on them is
+  // needed.
   ot_channel #(
       .OVERSAMPLE(OVERSAMPLE),
       .ACC_W     (ACC_W)
@@ -36,9 +41,12 @@ module fv_ot_channel
       .pend_i       (pend_i),
       .ts_i         (ts_i),
       .ts_clear_i   (ts_clear_i),
+      .capture_i    (capture_i),
+      .fire_i       (fire_i),
       .frame_ready_i(frame_ready_i),
       .adopt_o      (adopt_o),
       .hit_o        (hit_o),
+      .inflight_o   (inflight_o),
       .frame_valid_o(frame_valid_o),
       .frame_o      (frame_o)
   );
@@ -65,8 +73,9 @@ module fv_ot_channel
       idle_point
   )));
   // Its parts, as asserted in the RTL: the copy changes only on an adoption,
-  // an adoption needs the pending flag and the receiver's idle flag, and that
-  // flag is set only at an idle point.
+  // an adoption that changes the settings (the receiver's adopt_i, the
+  // matcher's clear_i) needs the pending flag and the receiver's idle flag,
+  // and that flag is set only at an idle point.
   p_active_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((dut.active_cfg_q == $past(
       dut.active_cfg_q
@@ -74,15 +83,32 @@ module fv_ot_channel
       adopt_o
   )));
   p_adopt_at_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (!adopt_o || (pend_i && dut.rx_idle)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(dut.u_uart_rx.adopt_i ||
+      dut.u_trig_match.clear_i) || (pend_i && dut.rx_idle)));
   p_idle_flag_at_idle_point :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (!dut.rx_idle || idle_point));
 
+  // An adoption of unchanged settings never clears the trigger history: the
+  // active copy always changes at the end of a cycle with the matcher's clear
+  // (out of reset), so the clear comes only with settings that differ.
+  p_clear_only_on_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!$past(
+      rst_ni && dut.u_trig_match.clear_i
+  ) || (dut.active_cfg_q != $past(
+      dut.active_cfg_q
+  ))));
+
   // Reachability: an adoption happens, and a frame is in progress with a
-  // request pending.
+  // request pending; an unchanged adoption in a frame, and an adoption in
+  // BREAK_WAIT or LINE_WAIT.
   c_adopt :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (adopt_o));
   c_pending_in_frame :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (pend_i && !idle_point));
+  c_adopt_same_in_frame :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (adopt_o && !idle_point));
+  c_adopt_in_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (dut.u_uart_rx.adopt_i && (
+      dut.u_uart_rx.state_q != RxHunt)));
 
 endmodule

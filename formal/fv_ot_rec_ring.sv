@@ -1,5 +1,6 @@
 // Formal wrapper for ot_rec_ring: pointer bounds (no write when full, reads
-// only of available entries) and pre-trigger retention.
+// only of available entries), pre-trigger retention, and the push rule of the
+// flush after a disarm.
 
 module fv_ot_rec_ring
   import ot_pkg::*;
@@ -17,7 +18,9 @@ module fv_ot_rec_ring
     input rec_t                 push_rec_i,
     input logic                 rd_en_i,
     input logic                 commit_i,
-    input logic [    PTR_W-1:0] commit_len_i
+    input logic [    PTR_W-1:0] commit_len_i,
+    input logic                 push_capt_i,
+    input logic                 flush_capt_i
 );
 
   localparam logic [PTR_W-1:0] RingDepthCount = PTR_W'(2 * PRE_DEPTH);
@@ -27,26 +30,34 @@ module fv_ot_rec_ring
   logic [ RecW-1:0] rd_data_o;
   logic             empty_o;
   logic             ovf_o;
+  logic             stored_o;
+  logic             stored_trig_o;
+  logic             dropped_trig_o;
 
   ot_rec_ring #(
       .PRE_DEPTH(PRE_DEPTH)
   ) dut (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (clear_i),
-      .store_i     (store_i),
-      .pretrig_i   (pretrig_i),
-      .pre_depth_i (pre_depth_i),
-      .push_i      (push_i),
-      .push_rec_i  (push_rec_i),
-      .rd_en_i     (rd_en_i),
-      .commit_i    (commit_i),
-      .commit_len_i(commit_len_i),
-      .avail_o     (avail_o),
-      .held_o      (held_o),
-      .rd_data_o   (rd_data_o),
-      .empty_o     (empty_o),
-      .ovf_o       (ovf_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .store_i       (store_i),
+      .pretrig_i     (pretrig_i),
+      .pre_depth_i   (pre_depth_i),
+      .push_i        (push_i),
+      .push_rec_i    (push_rec_i),
+      .rd_en_i       (rd_en_i),
+      .commit_i      (commit_i),
+      .commit_len_i  (commit_len_i),
+      .push_capt_i   (push_capt_i),
+      .flush_capt_i  (flush_capt_i),
+      .avail_o       (avail_o),
+      .held_o        (held_o),
+      .rd_data_o     (rd_data_o),
+      .empty_o       (empty_o),
+      .ovf_o         (ovf_o),
+      .stored_o      (stored_o),
+      .stored_trig_o (stored_trig_o),
+      .dropped_trig_o(dropped_trig_o)
   );
 
   // Every trace starts in reset.
@@ -80,10 +91,16 @@ module fv_ot_rec_ring
       if (pretrig_i) begin
         assume (!clear_i);
       end
-      // pre_depth is latched by the controller at the arm; in the arm cycle
-      // it passes the new value through, so it changes only with a clear.
+      // pre_depth is latched by the controller at the end of the arm cycle
+      // (the clear), so it changes only in the cycle after a clear.
       if (pre_depth_i != pre_depth_prev_q) begin
-        assume (clear_i);
+        assume (clear_prev_q);
+      end
+      // flush_capt is the controller's FLUSH after a disarm, a state that is
+      // neither PRETRIG nor TRIGGERED, so it never comes with store or
+      // pretrig.
+      if (flush_capt_i) begin
+        assume (!store_i && !pretrig_i);
       end
       // The writer frees only entries it has read: a response comes after
       // the burst's last beat, and a beat is sent only after its read.
@@ -135,6 +152,13 @@ module fv_ot_rec_ring
       dut.wr_en == (pre_depth != '0)) && (dut.discard_oldest == ((pre_depth != '0) && (held ==
       pre_depth))))));
 
+  // With store low (always so in FLUSH, IDLE and HALTED) a push is written
+  // only in the flush after a disarm and only with the packer's push_capt: a
+  // frame captured before the disarm.
+  p_flush_write_captured :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!(stored_o && !store_i) || (flush_capt_i &&
+      push_capt_i)));
+
   // Reachability: the ring fills after the trigger, and holds pre_depth
   // entries before it at the largest depth.
   c_full :
@@ -142,5 +166,7 @@ module fv_ot_rec_ring
   c_pretrig_at_depth :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (pretrig_i && (pre_depth == PTR_W'(PRE_DEPTH))
       && (held == pre_depth)));
+  c_flush_write :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (stored_o && flush_capt_i));
 
 endmodule

@@ -771,9 +771,20 @@ module ot_axi_writer
   `OT_ASSERT(a_trig_valid_ok, b_of_trig && commit_o |-> b_ok)
   `OT_ASSERT(a_trig_valid_sticky, trig_valid_q && !start_i |=> trig_valid_q)
   `OT_ASSERT(a_trig_addr_held, trig_found_q && !start_i |=> $stable(trig_addr_q))
+  // The trigger record was dropped: the address register holds no address.
+  logic sva_trig_lost_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_trig_lost_q <= 1'b0;
+    end else if (start_i) begin
+      sva_trig_lost_q <= 1'b0;
+    end else if (trig_lost_i && !trig_found_q && !w_trig_beat) begin
+      sva_trig_lost_q <= 1'b1;
+    end
+  end
   `OT_ASSERT(
       a_trig_addr_in_ring,
-      trig_found_q && !start_i |-> (trig_addr_q - base_aligned) < ({size_beats, BeatShift'(0)}))
+      trig_found_q && !sva_trig_lost_q && !start_i |-> (trig_addr_q - base_aligned) < ({size_beats, BeatShift'(0)}))
   `OT_ASSERT(a_trig_addr_beat_aligned, trig_addr_q[BeatShift-1:0] == '0)
   // The beat counter names the address of the burst being sent.
   `OT_ASSERT(
@@ -791,6 +802,11 @@ module ot_axi_writer
   `OT_ASSERT(a_open_bursts_max, sva_open_q <= (OutCntW + 1)'(MAX_OUTSTANDING))
   // A W beat is presented only after its burst's AW was presented.
   `OT_ASSERT(a_w_after_aw, req_q.w_valid |-> (sva_cnt_q != '0))
+  // The response that commits the trigger beat's burst sets the flag, and a
+  // trigger record reported lost before any flagged beat keeps it low for
+  // the capture.
+  `OT_ASSERT(a_trig_valid_on_commit, b_of_trig && commit_o && !start_i |=> trig_valid_q)
+  `OT_ASSERT(a_trig_valid_not_lost, sva_trig_lost_q |-> !trig_valid_q)
 `endif
 
 endmodule

@@ -375,6 +375,9 @@ module ot_capture_ctrl
   `OT_ASSERT(a_flush_end_nothing_in_flight,
              (state_q == CAP_FLUSH) && (state_d == CAP_IDLE) && !stop_q && !ring_off |-> !in_flight)
   `OT_ASSERT(a_post_left_bound, post_left_q <= glb_cfg_q.post_count)
+  // trig_o rises only the cycle after a firing event, whatever the count.
+  `OT_ASSERT(a_trig_rise_on_firing, ($past(rst_ni) && trig_o && !$past(trig_o)) |-> $past
+                                    (firing_event))
 `endif
 
 endmodule

@@ -218,6 +218,9 @@ module ot_channel
   `OT_ASSERT(a_hit_only_with_strobe, hit_o |-> rx_strobe)
   // The active copy changes only after a cycle in which the receiver was idle.
   `OT_ASSERT(a_active_change_at_idle, active_cfg_q != $past(active_cfg_q) |-> $past(rx_idle))
+  // An adoption of unchanged settings never clears the trigger history: the
+  // matcher's clear always comes with a change of the active copy.
+  `OT_ASSERT(a_clear_only_on_change, adopt_change |=> !$stable(active_cfg_q))
 `endif
 
 endmodule

@@ -215,6 +215,9 @@ module ot_rec_ring
   assign sva_pretrig_push = push_i && store_i && pretrig_i;
   assign sva_keeps_newest = (wr_en == pre_keep) && (discard_oldest == (pre_keep && (held == pre_depth)));
   `OT_ASSERT(a_pretrig_keeps_newest, sva_pretrig_push |-> sva_keeps_newest)
+  // With store low (always so in FLUSH) a push is written only in the flush
+  // after a disarm, and only for a frame captured before it.
+  `OT_ASSERT(a_flush_write_captured, stored_o && !store_i |-> flush_capt_i && push_capt_i)
 `endif
 
 endmodule
