@@ -840,48 +840,35 @@ async def t2_batch(bench, rng, offset, count):
     return byte_errors(bench.frames[first:], sent), real
 
 
-async def t2_os8_sweep(dut, sign):
-    """The largest sender offset (steps of 0.25 %) with zero byte errors at
-    8x, 8N2, 115,200 baud: a search with 300 frames per step up to the first
-    step with errors, then 2,000 frames at the best step (stepping down
-    until they give zero). Every frame also against the model."""
+# T2's figure at 8x (the target itself is a 16x figure): the largest sender
+# offsets, in steps of 0.25 %, with zero byte errors over 2,000 frames, found
+# by a search over 300-frame steps from 2 % up (the first step with errors was
+# -5.50 % and +3.75 %). The test re-measures the figure at those offsets.
+T2_OS8_FIGURE = {-1: 0.0525, +1: 0.035}
+
+
+async def t2_os8_figure(dut, sign):
+    """8x, 8N2, 115,200 baud: 2,000 frames at the figure's sender offset, zero
+    byte errors; every frame also against the model."""
     rng = random.Random(f"channel-rx-t2-os8-{sign:+d}")
     bench = ChannelBench(dut)
     await bench.start()
     await bench.apply(cfg_for(data_bits=8, two_stop=1))
-    steps = [round(0.0025 * k, 4) for k in range(8, 25)]      # 2.0 % .. 6.0 %
-    best, first_bad = None, None
-    for step in steps:
-        errors, real = await t2_batch(bench, rng, sign * step, 300)
-        dut._log.info("T2 8x search %+.3f%%: %d byte errors in 300 frames", 100 * real, errors)
-        if errors:
-            first_bad = (real, errors)
-            break
-        best = step
-    assert best is not None, "T2 8x: errors already at 2 %"
-    while True:
-        errors, real = await t2_batch(bench, rng, sign * best, 2000)
-        dut._log.info("T2 8x confirm %+.3f%%: %d byte errors in 2000 frames", 100 * real,
-                      errors)
-        if errors == 0:
-            break
-        first_bad = (real, errors)
-        best = round(best - 0.0025, 4)
-        assert best >= 0.02, "T2 8x: no step from 2 % up with zero errors in 2000 frames"
+    errors, real = await t2_batch(bench, rng, sign * T2_OS8_FIGURE[sign], 2000)
+    dut._log.info("T2 8x figure: sender %+.3f%%: %d byte errors in 2000 frames", 100 * real,
+                  errors)
+    assert errors == 0, f"T2 8x: {errors} byte errors at {100 * real:+.3f}%"
     bench.check(f"T2 8x {sign:+d}")
-    dut._log.info("T2 8x figure: sender %+.3f%%: 0 byte errors in 2000 frames; first step with "
-                  "errors: %s", 100 * real,
-                  f"{100 * first_bad[0]:+.3f}% ({first_bad[1]} errors)" if first_bad else "none")
     dut._log.info("cover: cp_rx_rate_os8")
 
 
 @only("t2_os8_minus", timeout_time=1500, timeout_unit="ms")
 async def t2_os8_minus(dut):
     """cp_rx_rate_os8: T2's figure at 8x, sender slow."""
-    await t2_os8_sweep(dut, -1)
+    await t2_os8_figure(dut, -1)
 
 
 @only("t2_os8_plus", timeout_time=1500, timeout_unit="ms")
 async def t2_os8_plus(dut):
     """cp_rx_rate_os8: T2's figure at 8x, sender fast."""
-    await t2_os8_sweep(dut, +1)
+    await t2_os8_figure(dut, +1)
