@@ -105,14 +105,16 @@ class RingModel:
     Inputs: ``clear``, ``store``, ``pretrig``, ``pre_depth`` (raw 6 bits),
     ``push``, ``push_rec`` (packed int), ``push_capt``, ``flush_capt``,
     ``rd_en``, ``commit``, ``commit_len``. Outputs: ``avail``, ``held``,
-    ``empty``, ``ovf``, ``stored`` and ``stored_trig`` (combinational, spec
-    7.1), ``rd_data`` (packed int, None when never read) and ``rd_fresh`` (1
-    in the cycle after ``rd_en``, the only cycle the port list defines
-    ``rd_data_o``).
+    ``empty``, ``ovf``, ``stored``, ``stored_trig`` and ``dropped_trig``
+    (combinational, spec 7.1), ``rd_data`` (packed int, None when never
+    read) and ``rd_fresh`` (1 in the cycle after ``rd_en``, the only cycle
+    the port list defines ``rd_data_o``).
 
     A push is taken when ``push & (store | (flush_capt & push_capt))``;
     ``pretrig`` selects the PRETRIG rule, otherwise a taken push follows the
     TRIGGERED rule (written, or dropped when the buffer is full).
+    ``dropped_trig`` is the ``trigger`` bit (55) of a taken push dropped for a
+    full buffer.
 
     Stimulus rules the model asserts (the controller and writer keep them):
     ``rd_en`` only while ``avail > 0``; ``commit_len`` at most the entries read
@@ -164,16 +166,18 @@ class RingModel:
         held = self.held()
         avail = 0 if inputs.get("pretrig", 0) else self.avail_raw()
         taken = self.taken(inputs) and not inputs.get("clear", 0)
-        stored = 0
+        stored = dropped = 0
         if taken:
             if inputs.get("pretrig", 0):
                 stored = int(self.clamp(inputs["pre_depth"]) != 0)
             else:
                 stored = int(held < self.depth)
-        stored_trig = stored & ((inputs.get("push_rec", 0) >> 55) & 1)
+                dropped = 1 - stored
+        trig_bit = (inputs.get("push_rec", 0) >> 55) & 1
         out = {"avail": avail, "held": held, "empty": int(held == 0),
                "ovf": self.ovf, "rd_data": self.rd_data, "rd_fresh": self.rd_fresh,
-               "stored": stored, "stored_trig": stored_trig, "taken": int(taken)}
+               "stored": stored, "stored_trig": stored & trig_bit,
+               "dropped_trig": dropped & trig_bit, "taken": int(taken)}
         self.rd_fresh = 0
         if inputs.get("clear", 0):
             self.wp = self.rp = self.cp = 0
@@ -224,7 +228,9 @@ class CtrlModel:
 
     Inputs: ``arm``, ``hit`` (bit mask), ``glb_cfg`` (GlbCfg or packed int),
     ``wr_idle``, ``ring_empty``, ``bus_err``, ``inflight`` (bit mask),
-    ``push_capt``, ``stored``, ``stored_trig`` (the last four default to 0).
+    ``push_capt``, ``stored``, ``stored_trig``, ``dropped_trig`` (the last
+    five default to 0; ``stored_trig`` and ``dropped_trig`` come from one push,
+    so never both).
     Outputs: ``ts``, ``trig``, ``state``, ``arm_start`` (combinational),
     ``ts_clear`` (the arm_start cycle and the TsSyncLatency = 2 cycles after
     it, spec 4.4 and 12), ``glb_cfg`` (packed int; the latched copy, in the
@@ -232,7 +238,10 @@ class CtrlModel:
     arm cycle ``glb_cfg_i.ring_base``), ``store`` (PRETRIG or TRIGGERED, and
     not during ``ts_clear``), ``pretrig``, ``drain``, ``flush``, ``busy``
     (combinational in ``wr_idle``), ``capture``, ``fire`` (the fire flop
-    gated by capture), ``flush_capt`` (FLUSH and not stopped), ``done``, plus
+    gated by capture), ``flush_capt`` (FLUSH and not stopped), ``done``,
+    ``trig_lost`` (combinational: the trigger record dropped for a full
+    buffer, in the first TRIGGERED or FLUSH cycle with ``stored_trig |
+    dropped_trig``, spec 7.3), plus
     ``event``, ``firing``, ``count_complete`` and ``stop`` (no ports).
 
     Spec 7.2: a bus error halts from TRIGGERED or FLUSH only (no burst is
@@ -314,7 +323,14 @@ class CtrlModel:
         event = bool(inputs["hit"]) and capture
         firing = event and bool(self.fire)
         stored = bool(inputs.get("stored", 0))
+        stored_trig = stored and bool(inputs.get("stored_trig", 0))
+        dropped_trig = bool(inputs.get("dropped_trig", 0))
+        assert not (stored and dropped_trig), "stimulus: stored and dropped_trig together"
         counting = state in (CAP_TRIGGERED, CAP_FLUSH)
+        # The trigger record is the first flagged record the buffer takes,
+        # written or dropped (spec 7.3); a dropped one is reported to the writer.
+        trig_taken = counting and not self.trig_seen and (stored_trig or dropped_trig)
+        trig_lost = trig_taken and dropped_trig
         count_complete = counting and stored and bool(self.trig_seen) and self.post_left == 1
         glb_in = inputs["glb_cfg"]
         if isinstance(glb_in, int):
@@ -332,7 +348,7 @@ class CtrlModel:
                     "drain": int(state in (CAP_TRIGGERED, CAP_FLUSH)),
                     "flush": int(state == CAP_FLUSH),
                     "busy": int(state in (CAP_PRETRIG, CAP_TRIGGERED, CAP_FLUSH) or not wr_idle),
-                    "done": self.done,
+                    "done": self.done, "trig_lost": int(trig_lost),
                     "event": int(event), "firing": int(firing),
                     "count_complete": int(count_complete), "stop": self.stop})
         if self.glb.trig_mode == TRIG_PULSE:
@@ -369,7 +385,7 @@ class CtrlModel:
         else:
             if stored and self.trig_seen and self.post_left != 0:
                 self.post_left -= 1
-            if counting and stored and inputs.get("stored_trig", 0):
+            if trig_taken:
                 self.trig_seen = 1
             if count_complete:
                 self.stop = 1
@@ -403,7 +419,9 @@ class TrigAddrModel:
     Inputs per cycle: ``start`` (start_i), ``ring_base`` (ring_base_i, taken
     with ``start``), ``ring_size`` (the value latched at start, taken from the
     cycle after it), ``w_hs`` (WVALID & WREADY), ``w_data``, ``w_last``,
-    ``b_hs`` (BVALID & BREADY), ``b_resp``. Outputs (flops, before this
+    ``b_hs`` (BVALID & BREADY), ``b_resp``, ``trig_lost`` (trig_lost_i: the
+    trigger record was dropped, so ``trig_found`` sets with no address and no
+    later flagged beat is the trigger record). Outputs (flops, before this
     cycle's update): ``trig_addr``, ``trig_addr_valid``, ``trig_found``.
     """
 
@@ -447,6 +465,13 @@ class TrigAddrModel:
                 self.err = 1
             elif has_trig and not self.err:
                 self.valid = 1
+        # A flagged beat on the bus was stored after the trigger record was
+        # taken, so it cannot go out in the cycle that reports the drop.
+        flagged_beat = bool(inputs.get("w_hs", 0)) and bool((inputs.get("w_data", 0) >> 55) & 1)
+        assert not (inputs.get("trig_lost", 0) and flagged_beat and not self.found), \
+            "stimulus: trig_lost with a flagged beat before any trigger record"
+        if inputs.get("trig_lost", 0):
+            self.found = 1
         if inputs.get("w_hs", 0):
             addr = self.next_addr
             if (inputs["w_data"] >> 55) & 1 and not self.found:

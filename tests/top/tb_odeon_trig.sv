@@ -166,6 +166,10 @@ module tb_odeon_trig #(
   // The timestamp-wrap test deposits the controller's counter: the counter's
   // own step assertion cannot hold across the deposit, so the controller's
   // assertions are off from the rising edge of ts_deposit_i to its falling edge.
+  // The simulator (Verilator 5) ignores the scope argument of $assertoff and
+  // $asserton: every assertion of the design is off in that window, not the
+  // controller's alone, so the window is kept to the few cycles around the
+  // deposit.
   always @(posedge ts_deposit_i) $assertoff(0, u_dut.u_capture_ctrl);
   always @(negedge ts_deposit_i) $asserton(0, u_dut.u_capture_ctrl);
 

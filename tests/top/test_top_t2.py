@@ -10,7 +10,7 @@ BUILD = {
         {"name": "sender_minus2", "parameters": {"OVERSAMPLE": 16}},
         {"name": "sender_plus2", "parameters": {"OVERSAMPLE": 16}},
     ],
-    "timeout_s": 300,
+    "timeout_s": 900,
 }
 
 import difflib

@@ -957,7 +957,7 @@ def capture_chain(n_ch, frames, dropped, arm, glb_at, wr_idle, ring_empty, bus_e
                     discarded.append((n, c, frame))
                     leave_after.setdefault(n, []).append((c, id(frame)))
                 waiting[c] = []
-        stored = stored_trig = 0
+        stored = stored_trig = dropped_trig = 0
         if push["push"] and session >= 0:
             taken = not pre["arm_start"] and (
                 pre["store"] or (pre["flush_capt"] and push["push_capt"]))
@@ -983,12 +983,14 @@ def capture_chain(n_ch, frames, dropped, arm, glb_at, wr_idle, ring_empty, bus_e
                     drops = min(drops + 1, capture_model.LOST_COUNT_MAX)
             stored = int(kind in ("pretrig", "post"))
             stored_trig = stored & ((record >> 55) & 1)
+            dropped_trig = int(kind == "dropped") & ((record >> 55) & 1)
             pushes.append(ChainPush(n, session, record, kind, push["push_capt"], pre["state"]))
         out = ctrl.step({"arm": arm[n], "hit": hit_mask, "glb_cfg": glb_at[n],
                          "wr_idle": wr_idle[n], "ring_empty": ring_empty[n],
                          "bus_err": bus_err[n], "inflight": inflight_mask,
                          "push_capt": push["push_capt"], "stored": stored,
-                         "stored_trig": stored_trig, "comb": pre})
+                         "stored_trig": stored_trig, "dropped_trig": dropped_trig,
+                         "comb": pre})
         out["inflight"] = inflight_mask
         out["push_capt"] = push["push_capt"]
         out["stored"] = stored

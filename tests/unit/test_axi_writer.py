@@ -173,12 +173,13 @@ class WriterBench:
         self.started_cycle = None
         self.b_seen = 0
         self.inject = {}
+        self.trig_lost_cycles = []   # cycles with trig_lost_i high in this session
 
     async def reset(self):
         dut = self.dut
         dut.rst_ni.value = 0
         for name in ("start_i", "drain_i", "flush_i", "ring_base_i", "ring_size_i",
-                     "flush_timeout_i", "avail_i", "rd_data_i"):
+                     "flush_timeout_i", "avail_i", "rd_data_i", "trig_lost_i"):
             getattr(dut, name).value = 0
         cocotb.start_soon(Clock(dut.clk_i, 20, unit="ns").start(start_high=False))
         await ClockCycles(dut.clk_i, 4)
@@ -200,6 +201,7 @@ class WriterBench:
         dut.drain_i.value = 0
         dut.flush_i.value = 0
         dut.avail_i.value = 0
+        dut.trig_lost_i.value = 0
         # Guard words around the ring catch writes outside it.
         self.ram.write((self.base_eff - GUARD_BYTES) % 2**32, bytes([GUARD_FILL] * GUARD_BYTES))
         self.ram.write((self.base_eff + self.size_eff) % 2**32, bytes([GUARD_FILL] * GUARD_BYTES))
@@ -210,6 +212,14 @@ class WriterBench:
         self.session_active = True
         await RisingEdge(dut.clk_i)
         dut.drain_i.value = 1
+
+    async def pulse_trig_lost(self):
+        """trig_lost_i high for one cycle (driven after a rising edge, as the
+        controller's combinational output would be)."""
+        await RisingEdge(self.dut.clk_i)
+        self.dut.trig_lost_i.value = 1
+        await RisingEdge(self.dut.clk_i)
+        self.dut.trig_lost_i.value = 0
 
     def push(self, count, prob=1.0):
         for _ in range(count):
@@ -267,8 +277,18 @@ class WriterBench:
         assert int(self.dut.bus_err_o.value) == 0, "bus_err_o without an error"
         self.check_memory(len(self.records))
         # Trigger address, independent of the model: the trigger record's place
-        # in the ring, valid once its burst is acknowledged.
-        if self.trig_index is not None and self.trig_index < len(self.records):
+        # in the ring, valid once its burst is acknowledged; none when the
+        # controller reported the trigger record dropped (trig_lost_i) before
+        # the first flagged beat went out.
+        flagged = [cyc for cyc, data, _ in self.beats if (data >> TRIG_BIT) & 1]
+        lost_first = any(not flagged or cyc < flagged[0] for cyc in self.trig_lost_cycles)
+        if lost_first:
+            assert int(self.dut.trig_addr_valid_o.value) == 0, \
+                "trig_addr_valid_o set although the trigger record was dropped"
+            assert int(self.dut.trig_addr_o.value) == 0, (
+                f"trig_addr_o {int(self.dut.trig_addr_o.value):#x} although the trigger record "
+                f"was dropped")
+        elif self.trig_index is not None and self.trig_index < len(self.records):
             exp = self.base_eff + (8 * self.trig_index) % self.size_eff
             assert int(self.dut.trig_addr_valid_o.value) == 1, "trig_addr_valid_o low at the end"
             assert int(self.dut.trig_addr_o.value) == exp, (
@@ -316,7 +336,7 @@ class WriterBench:
                  "m_axi_bvalid", "m_axi_bready", "m_axi_bresp", "rd_en_o", "commit_o",
                  "commit_len_o", "wr_ptr_o", "bus_err_o", "wrap_o", "idle_o", "avail_i",
                  "drain_i", "flush_i", "start_i", "trig_addr_o", "trig_addr_valid_o",
-                 "ring_base_i", "ring_size_i")
+                 "ring_base_i", "ring_size_i", "trig_lost_i")
         sample = {}
         for name in names:
             val = getattr(dut, name).value
@@ -348,7 +368,10 @@ class WriterBench:
             "start": s["start_i"], "ring_base": s["ring_base_i"],
             "ring_size": getattr(self, "latched_size", 0),
             "w_hs": s["wvalid"] & s["wready"], "w_data": s["wdata"], "w_last": s["wlast"],
-            "b_hs": s["bvalid"] & s["bready"], "b_resp": s["bresp"]})
+            "b_hs": s["bvalid"] & s["bready"], "b_resp": s["bresp"],
+            "trig_lost": s["trig_lost_i"]})
+        if s["trig_lost_i"] and self.session_active:
+            self.trig_lost_cycles.append(self.cycle)
         got = (s["trig_addr_o"], s["trig_addr_valid"])
         want = (expected["trig_addr"], expected["trig_addr_valid"])
         assert got == want, (
@@ -804,3 +827,57 @@ async def test_trigger_address(dut):
     bench.push(30)
     await bench.flush_and_finish()
     dut._log.info("trigger address: %d cycles checked against the model", bench.trig_checks)
+
+
+@cocotb.test()
+async def test_trigger_record_lost(dut):
+    """trig_lost_i (spec 8): the controller reports the trigger record dropped for a
+    full buffer, so trig_found sets with no address; a flagged beat sent later, in the
+    same burst train or after a ring wrap, is not the trigger record: trig_addr_o stays
+    0 and trig_addr_valid_o low for the capture, against the model every cycle. The
+    report before any record, with records before the flagged one on the bus, and none
+    at all in a session without a flagged record; after the trigger address was found
+    it changes nothing; a new start clears it (the next capture finds its trigger
+    record). Cover points: none."""
+    bench = await make_bench(dut, "axi-writer-trigger-lost")
+    rng = bench.rng
+    words = 13
+    base, size = 0x0016_0FD0, words * 8          # crosses a 4 KB boundary
+    # (trigger record index, beats on the bus before trig_lost_i; None: before any push)
+    for trig_index, beats_before in ((0, None), (4, None), (20, 6), (words + 2, words - 1),
+                                     (None, None)):
+        bench.stalls(stall_gen(rng, 0.3), stall_gen(rng, 0.3), stall_gen(rng, 0.3))
+        await bench.start_session(base, size, rng.choice([0, 5, 0xFFFF]), trig_index=trig_index)
+        if beats_before is None:
+            await bench.pulse_trig_lost()
+            bench.push(3 * words, prob=rng.choice([1.0, 0.5]))
+        else:
+            bench.push(3 * words, prob=rng.choice([1.0, 0.5]))
+            await bench.wait_until(lambda: len(bench.beats) >= beats_before, 4000,
+                                   f"{beats_before} beats")
+            assert not any((d >> TRIG_BIT) & 1 for _, d, _ in bench.beats), \
+                "stimulus: a flagged beat went out before trig_lost_i"
+            await bench.pulse_trig_lost()
+        await bench.flush_and_finish(limit=20000)
+        flagged = [d for _, d, _ in bench.beats if (d >> TRIG_BIT) & 1]
+        assert trig_index is None or flagged, "no flagged beat went out: case not exercised"
+        assert int(dut.trig_addr_valid_o.value) == 0 and int(dut.trig_addr_o.value) == 0
+        dut._log.info("trigger record %s lost: %d flagged beats sent later, no address",
+                      trig_index, len(flagged))
+    # After the address was found: trig_lost_i changes nothing.
+    await bench.start_session(base, size, 0, trig_index=2)
+    bench.push(2 * words)
+    await bench.wait_until(lambda: int(dut.trig_addr_valid_o.value) == 1, 4000, "trigger address")
+    await bench.pulse_trig_lost()
+    await bench.flush_and_finish()
+    assert int(dut.trig_addr_valid_o.value) == 1 and int(dut.trig_addr_o.value) == base + 16
+    # A new start clears the lost state: the next capture finds its trigger record.
+    await bench.start_session(base, size, 0, trig_index=None)
+    await bench.pulse_trig_lost()
+    bench.push(5)
+    await bench.flush_and_finish()
+    await bench.start_session(base, size, 0xFFFF, trig_index=9)
+    bench.push(2 * words)
+    await bench.flush_and_finish()
+    assert int(dut.trig_addr_valid_o.value) == 1 and int(dut.trig_addr_o.value) == base + 72
+    bench.stalls()

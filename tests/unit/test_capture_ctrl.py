@@ -1,8 +1,8 @@
 """Unit test of ot_capture_ctrl against CtrlModel (spec 5.2, 5.3, 7.2, 8, 12):
 arm request, capture states, time base and its ts_clear window, store,
 trigger gating and trig_o modes, flush (also without a ring), halt and the
-arm request it drops, busy_o, latched configuration, reset in operation,
-random."""
+arm request it drops, busy_o, latched configuration, the trigger record
+dropped for a full buffer (trig_lost_o), reset in operation, random."""
 BUILD = {
     "toplevel": "ot_capture_ctrl",
     "sources": ["rtl/ot_pkg.sv", "rtl/ot_capture_ctrl.sv"],
@@ -29,9 +29,10 @@ from model.ot_types import (CAP_FLUSH, CAP_HALTED, CAP_IDLE, CAP_PRETRIG,
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 N_CH = PARAMS.get("N_CH", 4)
 INPUTS = ("arm", "hit", "glb_cfg", "wr_idle", "ring_empty", "bus_err", "inflight",
-          "push_capt", "stored", "stored_trig")
+          "push_capt", "stored", "stored_trig", "dropped_trig")
 OUTPUTS = ("ts", "trig", "state", "arm_start", "ts_clear", "glb_cfg", "store", "pretrig",
-           "drain", "flush", "busy", "capture", "fire", "flush_capt", "done", "ring_base")
+           "drain", "flush", "busy", "capture", "fire", "flush_capt", "done", "ring_base",
+           "trig_lost")
 # ts_clear_o: the arm cycle and TsSyncLatency = 2 cycles after it (spec 4.4).
 TS_CLEAR_CYCLES = 3
 STATE_NAMES = {CAP_IDLE: "IDLE", CAP_PRETRIG: "PRETRIG", CAP_TRIGGERED: "TRIGGERED",
@@ -65,7 +66,7 @@ class Bench:
         self.cycle = 0
         self.levels = {"arm": 0, "hit": 0, "glb_cfg": GlbCfg().pack(), "wr_idle": 1,
                        "ring_empty": 1, "bus_err": 0, "inflight": 0, "push_capt": 0,
-                       "stored": 0, "stored_trig": 0}
+                       "stored": 0, "stored_trig": 0, "dropped_trig": 0}
         self.last = None
 
     def drive(self):
@@ -103,8 +104,8 @@ class Bench:
                 f"{where}: {name}_o {actual[name]:#x}, expected {expected[name]:#x}"
         await FallingEdge(dut.clk_i)
         self.cycle += 1
-        # hit and the buffer's stored flags are one-cycle inputs
-        self.levels.update(hit=0, stored=0, stored_trig=0)
+        # hit and the buffer's stored and dropped flags are one-cycle inputs
+        self.levels.update(hit=0, stored=0, stored_trig=0, dropped_trig=0)
         self.last = expected
         return expected
 
@@ -120,13 +121,13 @@ class Bench:
         dut = self.dut
         dut.rst_ni.value = 0
         self.levels.update(arm=0, hit=0, wr_idle=1, ring_empty=1, bus_err=0, inflight=0,
-                           push_capt=0, stored=0, stored_trig=0)
+                           push_capt=0, stored=0, stored_trig=0, dropped_trig=0)
         self.drive()
         await Timer(2, unit="ns")
         assert read_int(dut.state_o) == CAP_IDLE and read_int(dut.trig_o) == 0
         assert read_int(dut.done_o) == 0 and read_int(dut.fire_o) == 0
         assert read_int(dut.capture_o) == 0 and read_int(dut.flush_capt_o) == 0
-        assert read_int(dut.ring_base_o) == 0
+        assert read_int(dut.ring_base_o) == 0 and read_int(dut.trig_lost_o) == 0
         assert read_int(dut.ts_o) == 0 and read_int(dut.busy_o) == 0
         assert read_int(dut.ts_clear_o) == 0 and read_int(dut.store_o) == 0
         assert read_int(dut.glb_cfg_o) == GlbCfg().pack()
@@ -1030,23 +1031,28 @@ class CaptureEnvironment(RandomEnvironment):
         arm = changes.get("arm", levels["arm"])
         comb = self.bench.model.comb(arm, changes.get("wr_idle", levels["wr_idle"]))
         push_capt = changes.get("push_capt", levels["push_capt"])
-        if rng.random() < 0.15 and (comb["store"] or (comb["flush_capt"] and push_capt)):
+        taken = comb["store"] or (comb["flush_capt"] and push_capt)
+        if rng.random() < 0.15 and taken:
             changes["stored"] = 1
             changes["stored_trig"] = int(rng.random() < 0.3)
+        elif rng.random() < 0.05 and taken and not comb["pretrig"]:
+            # A taken push dropped for a full buffer (TRIGGERED rule only), flagged.
+            changes["dropped_trig"] = 1
         return changes
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def random_capture_end(dut):
-    """Random arm, hits, writer and ring levels, frames in flight, stored records and
-    configurations with trig_count and post_count, cycle by cycle against CtrlModel,
+    """Random arm, hits, writer and ring levels, frames in flight, stored and dropped
+    records and configurations with trig_count and post_count, cycle by cycle against CtrlModel,
     with resets in operation. Cover points: cp_trig_nth, cp_post_count_stop,
     cp_flush_waits_in_flight, cp_reset_in_operation."""
     rng = random.Random("capture-ctrl-random-capture-end")
     bench = Bench(dut)
     await bench.start()
     env = CaptureEnvironment(bench, rng)
-    seen = {"done": 0, "stop_in_flush": 0, "held_by_flight": 0, "late_fire": 0}
+    seen = {"done": 0, "stop_in_flush": 0, "held_by_flight": 0, "late_fire": 0,
+            "trig_lost": 0}
     for cycle in range(60000):
         if cycle in (25000, 45000):
             await bench.reset_in_operation()
@@ -1061,6 +1067,110 @@ async def random_capture_end(dut):
                                       and bench.model.state == CAP_FLUSH and lv["ring_empty"]
                                       and lv["wr_idle"])
         seen["late_fire"] += int(out["firing"] and GlbCfg.unpack(out["glb_cfg"]).trig_count > 1)
+        seen["trig_lost"] += out["trig_lost"]
     dut._log.info("random capture end: %s", seen)
     assert all(seen.values()), f"random stimulus missed a case: {seen}"
     dut._log.info("cover: cp_trig_nth, cp_post_count_stop, cp_flush_waits_in_flight (random)")
+
+
+async def drop_trig(bench, **levels):
+    """One cycle in which the buffer drops a flagged record for a full buffer."""
+    return await bench.tick(dropped_trig=1, **levels)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def trigger_record_dropped(dut):
+    """The trigger record dropped for a full buffer (spec 7.1, 7.3): the first flagged
+    record the buffer takes, written or dropped, is the trigger record. A dropped one
+    starts the post-trigger count (the capture still ends on its count and done_o
+    sets), raises trig_lost_o in that cycle only, and a later flagged record, dropped
+    or stored, is not taken for it (no second trig_lost_o, the count runs on). A
+    flagged drop after a stored trigger record changes nothing; one in FLUSH after a
+    disarm counts as well. Cover points: cp_post_count_drops (controller)."""
+    rng = random.Random("capture-ctrl-trigger-record-dropped")
+    bench = Bench(dut)
+    await bench.start()
+    for post in (1, 3):
+        await bench.arm(capture_glb(rng, post_count=post))
+        await store(bench)
+        await bench.tick(hit=one_hit(rng))
+        # Records of other channels fill the buffer, then the trigger record drops.
+        out = await store(bench)
+        assert out["state"] == CAP_TRIGGERED and out["trig_lost"] == 0
+        out = await bench.tick(dropped_trig=0)
+        assert out["trig_lost"] == 0
+        out = await drop_trig(bench)
+        assert out["trig_lost"] == 1 and out["count_complete"] == 0, "trig_lost_o on the drop"
+        # More drops, flagged or not: no second trig_lost_o, not counted.
+        out = await drop_trig(bench)
+        assert out["trig_lost"] == 0, "trig_lost_o on a later flagged drop"
+        out = await bench.tick()
+        assert out["trig_lost"] == 0
+        for k in range(post):
+            # A flagged record stored later is not the trigger record: it counts.
+            out = await store(bench, trig=int(k == 0), ring_empty=0)
+            assert out["trig_lost"] == 0
+            assert out["count_complete"] == int(k == post - 1), \
+                f"post {post}: count complete {out['count_complete']} on record {k + 1}"
+        out = await bench.tick()
+        assert out["state"] == CAP_FLUSH and out["stop"] == 1 and out["store"] == 0
+        await bench.tick(ring_empty=1)
+        out = await bench.tick()
+        assert out["state"] == CAP_IDLE and out["done"] == 1, "done_o after a dropped trigger record"
+        await bench.tick(arm=0)
+    dut._log.info("cover: cp_post_count_drops (controller: trigger record dropped)")
+    # Stored trigger record first, then a flagged drop: no trig_lost_o, the count as usual.
+    await bench.arm(capture_glb(rng, post_count=2))
+    await bench.tick(hit=one_hit(rng))
+    out = await store(bench, trig=1)
+    assert out["trig_lost"] == 0
+    out = await drop_trig(bench)
+    assert out["trig_lost"] == 0, "trig_lost_o after a stored trigger record"
+    await store(bench)
+    out = await store(bench)
+    assert out["count_complete"] == 1
+    await bench.tick()
+    out = await bench.tick()
+    assert out["state"] == CAP_IDLE and out["done"] == 1
+    await bench.tick(arm=0)
+    # Dropped in FLUSH after a disarm (a captured frame): trig_lost_o, and the count
+    # completing in FLUSH ends the capture on its count.
+    await bench.arm(capture_glb(rng, post_count=2))
+    await bench.tick(hit=one_hit(rng))
+    await bench.tick(arm=0, push_capt=1, ring_empty=0)
+    out = await bench.tick()
+    assert out["state"] == CAP_FLUSH and out["flush_capt"] == 1
+    out = await drop_trig(bench)
+    assert out["trig_lost"] == 1, "trig_lost_o for a drop in FLUSH"
+    await store(bench)
+    out = await store(bench)
+    assert out["count_complete"] == 1 and out["state"] == CAP_FLUSH
+    out = await bench.tick(push_capt=0, ring_empty=1)
+    assert out["stop"] == 1
+    out = await bench.tick()
+    assert out["state"] == CAP_IDLE and out["done"] == 1
+    # post_count 0: a dropped trigger record still raises trig_lost_o; no limit.
+    await bench.arm(capture_glb(rng, post_count=0))
+    await bench.tick(hit=one_hit(rng))
+    out = await drop_trig(bench)
+    assert out["trig_lost"] == 1
+    for _ in range(20):
+        out = await store(bench, trig=rng.getrandbits(1))
+        assert out["count_complete"] == 0 and out["state"] == CAP_TRIGGERED
+    # In PRETRIG (not a drop the buffer can make, but the input must not count)
+    # and in IDLE: nothing.
+    await bench.tick(arm=0)
+    await bench.until(lambda o: o["state"] == CAP_IDLE, 5, "IDLE")
+    out = await drop_trig(bench)
+    assert out["trig_lost"] == 0
+    await bench.arm(capture_glb(rng, post_count=1))
+    out = await drop_trig(bench)
+    assert out["trig_lost"] == 0 and out["state"] == CAP_PRETRIG
+    await bench.tick(hit=one_hit(rng))
+    out = await store(bench, trig=1)
+    assert out["trig_lost"] == 0
+    out = await store(bench)
+    assert out["count_complete"] == 1, "a PRETRIG drop started the count"
+    await bench.tick()
+    await bench.tick()
+    await bench.tick(arm=0)

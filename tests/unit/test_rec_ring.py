@@ -1,7 +1,7 @@
 """Unit test of ot_rec_ring against RingModel (spec 7.1, 8, 12, 13): retention,
 pointer wrap at the trigger instant, full-buffer drop and lost_count, discard,
 registered read, commit, clear, the FLUSH rule for captured frames, the
-stored/stored_trig flags, reset in operation, random traffic."""
+stored/stored_trig/dropped_trig flags, reset in operation, random traffic."""
 BUILD = {
     "toplevel": "ot_rec_ring",
     "sources": ["rtl/ot_pkg.sv", "rtl/ot_ram_1r1w.sv", "rtl/ot_rec_ring.sv"],
@@ -29,7 +29,7 @@ PRE_DEPTH = PARAMS.get("PRE_DEPTH", 32)
 DEPTH = 2 * PRE_DEPTH
 INPUTS = ("clear", "store", "pretrig", "pre_depth", "push", "push_rec", "rd_en",
           "commit", "commit_len", "push_capt", "flush_capt")
-OUTPUTS = ("avail", "held", "empty", "ovf", "stored", "stored_trig")
+OUTPUTS = ("avail", "held", "empty", "ovf", "stored", "stored_trig", "dropped_trig")
 # Records as the packer makes them: lost, lost_count and reserved bits 0.
 PACKER_BITS = (1 << 56) - 1 | (1 << 57)
 
@@ -190,7 +190,8 @@ async def wrap_at_trigger(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def full_buffer_drop(dut):
     """Drops when held is 2 x PRE_DEPTH, lost and lost_count on the next record, saturation
-    at 7, sticky ovf_o cleared by clear_i; cover: cp_ring_full_drop."""
+    at 7, sticky ovf_o cleared by clear_i; dropped_trig_o with the trigger bit of each
+    dropped push (and never with a written one); cover: cp_ring_full_drop."""
     bench = Bench(dut, random.Random("rec-ring-full-drop"))
     await bench.start()
     for drops in (1, 2, 6, 7, 8, 12):
@@ -198,8 +199,12 @@ async def full_buffer_drop(dut):
         await pretrig_fill(bench, 2)
         while bench.model.held() < DEPTH:
             await bench.tick(store=1, push=1, push_rec=bench.record())
-        for _ in range(drops):
-            await bench.tick(store=1, push=1, push_rec=bench.record())
+        for k in range(drops):
+            # Alternate the trigger bit of the dropped records: dropped_trig_o follows it.
+            trig = (k + drops) % 2
+            rec = bench.record() & ~(1 << 55) | trig << 55
+            out = await bench.tick(store=1, push=1, push_rec=rec)
+            assert out["stored"] == 0 and out["dropped_trig"] == trig
         assert bench.model.ovf == 1
         # Free a few entries: read and commit them, then the next record carries the count.
         freed = min(4, DEPTH)
@@ -361,7 +366,8 @@ async def flush_capt_rule(dut):
     taken as in TRIGGERED (written, or dropped with a full buffer, lost on the next
     one taken), one without it is discarded; without flush_capt_i (FLUSH after the
     count, IDLE, HALTED) nothing is taken; push_capt_i never matters with store_i.
-    stored_o and stored_trig_o say what was written in each cycle.
+    stored_o and stored_trig_o say what was written in each cycle, dropped_trig_o the
+    trigger bit of a taken push dropped for a full buffer.
     Cover points: cp_ring_flush_capt."""
     bench = Bench(dut, random.Random("rec-ring-flush-capt"))
     await bench.start()
@@ -391,9 +397,13 @@ async def flush_capt_rule(dut):
     while bench.model.held() < DEPTH:
         await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=1)
         drops = 0
-    for _ in range(3):
-        out = await bench.tick(flush_capt=1, push=1, push_rec=bench.record(), push_capt=1)
-        assert out["stored"] == 0 and bench.model.ovf == 1
+    for trig in (1, 0, 1):
+        rec = bench.record() & ~(1 << 55) | trig << 55
+        out = await bench.tick(flush_capt=1, push=1, push_rec=rec, push_capt=1)
+        assert out["stored"] == 0 and bench.model.ovf == 1 and out["dropped_trig"] == trig
+    # Not taken (no push_capt) with the buffer full: discarded, not dropped.
+    out = await bench.tick(flush_capt=1, push=1, push_rec=bench.record() | 1 << 55, push_capt=0)
+    assert out["stored"] == 0 and out["dropped_trig"] == 0
     for _ in range(2):
         await bench.tick(rd_en=1)
     await bench.tick(commit=1, commit_len=2)
@@ -406,8 +416,9 @@ async def flush_capt_rule(dut):
     last = Record.unpack(bench.read_back[-1])
     assert last.lost == 1 and last.lost_count == min(drops + 3, 7), last
     dut._log.info("cover: cp_ring_flush_capt")
-    # PRETRIG with pre_depth 0 writes nothing: stored_o stays low.
+    # PRETRIG with pre_depth 0 writes nothing: stored_o stays low, and a discard is
+    # no drop.
     await bench.arm(0)
     for _ in range(4):
         out = await bench.tick(store=1, pretrig=1, push=1, push_rec=bench.record() | 1 << 55)
-        assert out["stored"] == 0 and out["stored_trig"] == 0
+        assert out["stored"] == 0 and out["stored_trig"] == 0 and out["dropped_trig"] == 0
