@@ -1,18 +1,21 @@
 #!/usr/bin/env python3
 """Build and run the cocotb tests on Verilator, in parallel, on fixed seeds.
 
-Each tests/unit/test_*.py and tests/top/test_*.py starts with a literal
+Each test_*.py of tests/unit, tests/top and tests/spi starts with a literal
 ``BUILD = {...}`` dict: toplevel, sources (paths or .f lists), and optionally
 parameters, defines, variants ([{"name", "parameters"}]) and timeout_s.
 With --coverage every build also gets Verilator line and user coverage, the
 cover-point bind modules tests/cover/<unit>_cover.sv of the units it contains,
-and writes coverage.dat in its build folder.
+and writes coverage.dat in its build folder. A filter JOB::CASE[,CASE]
+runs only the named cases of that job. A job that outlives its wall-clock
+limit is ended with its whole process group, the simulator included.
 """
 import argparse
 import ast
 import concurrent.futures
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import xml.etree.ElementTree as ET
@@ -63,15 +66,30 @@ def expand_sources(entries):
 
 
 def jobs(filters):
+    """(path, variant, name) of the jobs whose name contains a filter; a
+    filter JOB::CASE[,CASE] names whole jobs and runs only those cases."""
     found = []
     for test_dir in TEST_DIRS:
         for path in sorted(test_dir.glob("test_*.py")):
             build = read_build(path)
             for variant in build.get("variants", [{"name": "default"}]):
                 name = f"{path.stem}:{variant['name']}"
-                if not filters or any(f in name for f in filters):
+                if not filters or any(f.partition("::")[0] in name for f in filters):
                     found.append((path, variant["name"], name))
     return found
+
+
+def case_filter(name, filters):
+    """Regex of the cases to run in job ``name``, or None for all of them."""
+    cases = set()
+    for f in filters:
+        job, sep, listed = f.partition("::")
+        if job in name:
+            if not sep:
+                return None
+            cases.update(c for c in listed.split(",") if c)
+    # cocotb matches the regex against module.case.
+    return r"^(.*\.)?(" + "|".join(sorted(cases)) + ")$" if cases else None
 
 
 def run_one(path_str, variant_name):
@@ -107,6 +125,7 @@ def run_one(path_str, variant_name):
                                   os.environ.get("PYTHONPATH", "")])
     runner.test(test_module=path.stem, hdl_toplevel=build["toplevel"],
                 test_dir=path.parent, build_dir=build_dir, seed=seed,
+                test_filter=os.environ.get("OT_TEST_CASES") or None,
                 plusargs=plusargs,
                 extra_env={"PYTHONPATH": pythonpath,
                            "OT_TEST_VARIANT": variant_name,
@@ -115,7 +134,30 @@ def run_one(path_str, variant_name):
                 log_file=build_dir / "sim.log")
 
 
-def launch(job):
+LIVE = set()  # children running now, each the leader of its own group
+
+
+def kill_group(proc):
+    """Ends every process of the child's group and reaps the child."""
+    try:
+        os.killpg(proc.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    proc.wait()
+
+
+def on_signal(number, _frame):
+    """A run that is stopped ends its children's groups too: they are in
+    sessions of their own and would not see the signal."""
+    for proc in list(LIVE):
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + number)
+
+
+def launch(job, cases=None):
     path, variant, name = job
     build_dir = BUILD_ROOT / f"{path.stem}.{variant}"
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -127,12 +169,23 @@ def launch(job):
     if coverage_on():
         timeout *= COVERAGE_TIMEOUT_FACTOR
     with open(build_dir / "run.log", "w") as log:
+        # The child leads a session of its own, so that a time-out ends its
+        # whole process group: the simulator and compilers as well.
+        env = dict(os.environ, OT_TEST_CASES=cases or "")
+        proc = subprocess.Popen([sys.executable, __file__, "--one", str(path), variant],
+                                stdout=log, stderr=subprocess.STDOUT, env=env,
+                                start_new_session=True)
+        LIVE.add(proc)
         try:
-            proc = subprocess.run([sys.executable, __file__, "--one", str(path), variant],
-                                  stdout=log, stderr=subprocess.STDOUT, timeout=timeout)
-            status = f"exit {proc.returncode}"
+            status = f"exit {proc.wait(timeout=timeout)}"
         except subprocess.TimeoutExpired:
+            kill_group(proc)
             status = f"wall-clock time-out after {timeout} s"
+        except BaseException:
+            kill_group(proc)
+            raise
+        finally:
+            LIVE.discard(proc)
     cases = []
     if results.exists():
         for case in ET.parse(results).getroot().iter("testcase"):
@@ -156,7 +209,8 @@ def known_failures():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("filters", nargs="*", help="substrings of test names")
+    parser.add_argument("filters", nargs="*",
+                        help="substrings of test names; JOB::CASE[,CASE] runs only those cases")
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and cover-point coverage (coverage.dat per test)")
@@ -167,6 +221,8 @@ def main():
     if args.one:
         run_one(*args.one)
         return 0
+    for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(number, on_signal)
     todo = jobs(args.filters)
     if not todo:
         print("no test matched")
@@ -174,7 +230,8 @@ def main():
     known = known_failures()
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        for name, status, cases, build_dir in pool.map(launch, todo):
+        for name, status, cases, build_dir in pool.map(
+                lambda job: launch(job, case_filter(job[2], args.filters)), todo):
             for case, bad in cases:
                 if bad and case in known:
                     known_failed += 1

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 """make coverage: the test suite with Verilator coverage, merged and checked.
 
-Runs tests/run.py --coverage, merges every test's coverage.dat with
-verilator_coverage, writes an lcov file and prints line and branch figures
-of each rtl/ unit and in total. Each point is first summed over the builds
+Runs tests/run.py --coverage on every test whose build holds a unit of
+rtl/odeon_trig.f (the companion block's tests of the shared units too),
+merges every test's coverage.dat with verilator_coverage, writes an lcov
+file and prints line and branch figures of each unit of that list and in
+total. Each point is first summed over the builds
 and module variants that hold it (by_source.dat), so a line or branch counts
 once however many parameter sets compile it. Lines: the lcov DA records;
 branches: its BRDA records, the points Verilator puts on a line that holds
@@ -48,6 +50,14 @@ def unit_files():
     return files
 
 
+def coverage_jobs():
+    """The test jobs whose builds hold a unit of the design (the companion
+    block's tests build none of them and are left out)."""
+    units = {str(ROOT / unit) for unit in unit_files()}
+    return [job for job in run.jobs([])
+            if units & set(run.expand_sources(run.read_build(job[0])["sources"]))]
+
+
 def plan_points():
     """Cover point names of the test plan table in the specification."""
     text = SPEC.read_text()
@@ -84,8 +94,9 @@ def point_bins(entries):
         if kind == "user":
             name = fields["o"]
             scope = fields["h"].split(".u_cover.", 1)[-1]
-            # Parameterized copies of a bind module (name__P...) are one unit.
-            unit = re.sub(r"__P\w*$", "", fields["page"].split("/")[-1])
+            # Parameterized copies of a bind module (name__P..., name__O8)
+            # are one unit.
+            unit = re.sub(r"__\w*$", "", fields["page"].split("/")[-1])
             key = f"{unit}.{scope}"
         elif kind == "covergroup":
             parts = fields["h"].split(".")
@@ -183,7 +194,8 @@ def read_info(path):
             pass  # totals, recomputed below after exclusions
         else:
             raise Failure(f"{path}:{number}: cannot parse: {line[:80]!r}")
-    return {name: data for name, data in files.items() if name.startswith("rtl/")}
+    units = set(unit_files())
+    return {name: data for name, data in files.items() if name in units}
 
 
 def apply_exclusions(files, rules):
@@ -237,12 +249,12 @@ def main():
     errors = []
     if not args.report_only:
         proc = subprocess.run([sys.executable, str(ROOT / "tests" / "run.py"), "--coverage",
-                               "-j", str(args.j)])
+                               "-j", str(args.j)] + [name for _, _, name in coverage_jobs()])
         if proc.returncode:
             errors.append("the test suite failed under coverage")
     OUT_DIR.mkdir(parents=True, exist_ok=True)
     dats = []
-    for path, variant, name in run.jobs([]):
+    for path, variant, name in coverage_jobs():
         dat = run.BUILD_ROOT / f"{path.stem}.{variant}" / "coverage.dat"
         if not dat.exists():
             errors.append(f"{name}: no coverage.dat")

@@ -8,6 +8,10 @@ module ot_rec_ring_cover
     input logic             clk_i,
     input logic             rst_ni,
     input logic             push_i,
+    input logic             push_capt_i,
+    input logic             flush_capt_i,
+    input logic             stored_o,
+    input logic             stored_trig_o,
     input logic             store_i,
     input logic             pretrig_i,
     input logic [PTR_W-1:0] pre_depth,
@@ -54,6 +58,26 @@ module ot_rec_ring_cover
   cp_ring_wrap_at_trigger :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pretrig_i ##1 (!pretrig_i && store_i
                   && held != '0 && wp_q[PTR_W-1] != cp_q[PTR_W-1]));
+  // In a flush after a disarm only captured frames are taken, written or
+  // dropped; a push of a frame that was not captured is not.
+  logic flush_push;
+  assign flush_push = push_i && flush_capt_i && !store_i;
+  if (1) begin : g_flush_written
+    cp_ring_flush_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) flush_push && push_capt_i && stored_o);
+  end
+  if (1) begin : g_flush_trig
+    cp_ring_flush_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) flush_push && stored_trig_o);
+  end
+  if (1) begin : g_flush_dropped
+    cp_ring_flush_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) flush_push && push_capt_i && drop);
+  end
+  if (1) begin : g_flush_refused
+    cp_ring_flush_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) flush_push && !push_capt_i);
+  end
 
 endmodule
 

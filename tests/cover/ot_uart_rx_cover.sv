@@ -26,6 +26,17 @@ module ot_uart_rx_cover
     input logic                             framing_o,
     input logic                             brk_o,
     input frame_t                           frame_d,
+    input frame_t                           frame_q,
+    input logic                             adopt_i,
+    input logic                             capture_i,
+    input logic                             hit_q,
+    input logic                             capt_q,
+    input logic                             frame_valid_q,
+    input logic                             frame_ready_i,
+    input logic                             inflight_o,
+    input logic                             in_hunt,
+    input logic                             in_stop1,
+    input logic                             in_stop2,
     input logic                             in_start,
     input logic                             in_frame,
     input logic                             in_break_wait,
@@ -164,6 +175,42 @@ module ot_uart_rx_cover
   // sample and is dropped.
   cp_arm_across_frame :
   cover property (@(posedge clk_i) disable iff (!rst_ni) stop1_sample && frame_stale_q);
+  // Adoption of changed settings at each idle point.
+  cp_cfg_adopt_break_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) adopt_i && in_break_wait);
+  cp_cfg_adopt_line_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) adopt_i && in_line_wait && !line_i);
+  // A changing adoption in the cycle a start would be detected holds it.
+  if (1) begin : g_changing
+    cp_cfg_adopt_start_cycle :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) adopt_i && in_hunt && cfg_i.enable
+                    && !line_i);
+  end
+  // The capture bit taken at the strobe reaches the frame with one stop bit,
+  // and with two it is kept through the second.
+  if (1) begin : g_one_stop
+    cp_rx_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && in_stop1 && frame_d.capt);
+  end
+  if (1) begin : g_two_stop
+    cp_rx_capt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && in_stop2 && frame_d.capt);
+  end
+  // In flight through the second stop bit, and up to the grant.
+  if (1) begin : g_stop2
+    cp_rx_inflight :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) inflight_o && in_stop2 && capt_q);
+  end
+  if (1) begin : g_grant
+    cp_rx_inflight :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) inflight_o && frame_valid_q
+                    && frame_q.capt && frame_ready_i);
+  end
+  // The frame that fired the trigger completes its second stop bit after
+  // the capture ended.
+  cp_capt_disarm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && in_stop2 && hit_q && capt_q
+                  && !capture_i);
   if (1) begin : g_in_frame
     cp_reset_in_operation :
     cover property (@(negedge rst_ni) $time > 0 && in_frame);
@@ -178,5 +225,8 @@ bind ot_uart_rx ot_uart_rx_cover #(
     .in_start     (state_q == RX_START),
     .in_frame     (!(state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})),
     .in_break_wait(state_q == RX_BREAK_WAIT),
-    .in_line_wait (state_q == RX_LINE_WAIT)
+    .in_line_wait (state_q == RX_LINE_WAIT),
+    .in_hunt      (state_q == RX_HUNT),
+    .in_stop1     (state_q == RX_STOP1),
+    .in_stop2     (state_q == RX_STOP2)
 );

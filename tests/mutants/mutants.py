@@ -11,8 +11,10 @@ and rewrites the table in mutants.md.
 
 run: for every row of the table, copies rtl/ and tests/ to a folder of its
 own, checks the old text is on the line, applies the fault, runs
-tests/run.py FILTER there and records killed (a failing check, assertion or
-cycle watchdog) or survived. A build error, a wall-clock time-out or a table
+tests/run.py FILTER there (FILTER is the row's test: test:variant, or
+test:variant::case[,case]) and records killed (a failing check, assertion or
+cycle watchdog) or survived; each test of the table also runs on an
+unchanged copy and must pass. A build error, a wall-clock time-out or a table
 row that no longer matches the RTL fails the run, and so does a survivor
 that is neither waived (at most two) nor proved equivalent by eqy.
 """
@@ -178,6 +180,11 @@ concatenated (seed `{seed}`); the same bytes come from
 
     for i in $(seq 0 {last}); do printf '%s %d' {seed} $i | sha256sum | cut -c1-64; done | xxd -r -p > FILE
 
+Test: the unit's own test, narrowed after the draw to the case or cases that
+catch the fault (`test:variant::case`), so that the run stays short; a fault
+drawn again keeps its test. Every test of the column also runs on an
+unchanged copy and must pass there.
+
 Killed: the test fails by a check, an SV assertion or its cycle watchdog. A
 build error or a wall-clock time-out is not a kill and fails the target.
 
@@ -207,12 +214,16 @@ def draw(_args):
         if len(taken) < PER_KIND:
             raise SystemExit(f"only {len(taken)} {kind} lines")
         picked += [(kind, line) for line in taken]
+    # A fault drawn again keeps the catching test chosen for it before.
+    chosen = {}
+    if TABLE.exists():
+        chosen = {(row["file"], row["old"]): row["test"] for row in read_table()[0]}
     rows = []
     for index, (kind, where) in enumerate(picked, 1):
         rel, number = where.rsplit(":", 1)
         text = (ROOT / rel).read_text().splitlines()[int(number) - 1].split("//")[0]
         old, new = first_fault(text, CONTROL_OPS if kind == "control" else DATA_OPS)
-        test = UNIT_TESTS[pathlib.Path(rel).stem]
+        test = chosen.get((rel, old), UNIT_TESTS[pathlib.Path(rel).stem])
         rows.append(f"| m{index:02d} | {rel} | {number} | {esc(old)} | {esc(new)} | {kind} "
                     f"| {test} | not run |")
     TABLE.write_text(HEADER.format(per_kind=PER_KIND, seed=SEED, last=SOURCE_BLOCKS - 1)
@@ -253,6 +264,8 @@ def make_copy(row):
     for part in ("rtl", "tests"):
         shutil.copytree(ROOT / part, repo / part,
                         ignore=shutil.ignore_patterns("__pycache__", "sim_build"))
+    if row.get("baseline"):
+        return work, None
     path = repo / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     line = lines[row["line"] - 1]
@@ -286,6 +299,10 @@ def run_one(row):
             errors.append(log.parent.name)
     if errors or "(build or run)" in proc.stdout:
         return row, "error", "build error or no test result"
+    if row.get("baseline"):
+        if failed or proc.returncode:
+            return row, "error", f"fails without any fault: {', '.join(sorted(failed))}"
+        return row, "passed", ""
     if failed:
         return row, "killed", ", ".join(sorted(failed))
     if proc.returncode:
@@ -344,16 +361,30 @@ def run(args):
         print(f"mutants.md holds {len(rows)} rows, not {2 * PER_KIND}: run make mutants-draw")
         return 1
     jobs = max(1, min(args.j, JOBS_CAP))
-    results = []
+    # Each test named in the table also runs on an unchanged copy: a kill
+    # counts only against a test that passes without the fault.
+    # One unchanged build per test job, with every case the table names in it.
+    by_job = {}
+    for row in rows:
+        job, _, cases = row["test"].partition("::")
+        by_job.setdefault(job, set()).update(cases.split(",") if cases else [""])
+    baselines = [{"id": f"base{index:02d}", "baseline": True,
+                  "test": job if "" in cases else f"{job}::{','.join(sorted(cases))}"}
+                 for index, (job, cases) in enumerate(sorted(by_job.items()), 1)]
+    results, bad = [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, state, detail in (f.result() for f in concurrent.futures.as_completed(
-                [pool.submit(run_one, row) for row in rows])):
+        futures = [pool.submit(run_one, row) for row in baselines + rows]
+        for row, state, detail in (f.result() for f in concurrent.futures.as_completed(futures)):
+            if row.get("baseline"):
+                print(f"{row['id']} unchanged RTL ({row['test']}): {state} {detail}", flush=True)
+                if state != "passed":
+                    bad.append(f"{row['test']}: {detail}")
+                continue
             results.append((row, state, detail))
             if args.record:
                 record(rows, results)
             print(f"{row['id']} {row['file']}:{row['line']} `{row['old']}` -> `{row['new']}` "
                   f"({row['kind']}, {row['test']}): {state} {detail}", flush=True)
-    bad = []
     for row, state, detail in results:
         if state == "error":
             bad.append(f"{row['id']}: {detail}")

@@ -20,47 +20,50 @@ concatenated (seed `odeon-trig-mutants-1`); the same bytes come from
 
     for i in $(seq 0 2047); do printf '%s %d' odeon-trig-mutants-1 $i | sha256sum | cut -c1-64; done | xxd -r -p > FILE
 
+Test: the unit's own test, narrowed after the draw to the case or cases that
+catch the fault (`test:variant::case`), so that the run stays short; a fault
+drawn again keeps its test. Every test of the column also runs on an
+unchanged copy and must pass there.
+
 Killed: the test fails by a check, an SV assertion or its cycle watchdog. A
 build error or a wall-clock time-out is not a kill and fails the target.
 
 | id | file | line | old | new | kind | test | result |
 |---|---|---|---|---|---|---|---|
-| m01 | rtl/ot_glitch_filter.sv | 30 | `cnt_d = (cnt_q == CntMin) ? CntMin : cnt_q - 2'd1;` | `cnt_d = (cnt_q != CntMin) ? CntMin : cnt_q - 2'd1;` | control | test_glitch_filter:default | killed |
-| m02 | rtl/ot_uart_rx.sv | 115 | `assign par_odd = (cfg_i.parity == PAR_ODD);` | `assign par_odd = (cfg_i.parity != PAR_ODD);` | control | test_uart_rx:os16 | killed |
-| m03 | rtl/ot_rec_pack.sv | 54 | `cand_idx = (cand_idx == LastIdx) ? '0 : cand_idx + 1'b1;` | `cand_idx = (cand_idx != LastIdx) ? '0 : cand_idx + 1'b1;` | control | test_rec_pack:default | killed |
-| m04 | rtl/ot_axi_writer.sv | 203 | `assign b_fire = req_q.b_ready && axi_rsp_i.b_valid;` | `assign b_fire = req_q.b_ready \|\| axi_rsp_i.b_valid;` | control | test_axi_writer:default | killed |
-| m05 | rtl/ot_capture_ctrl.sv | 188 | `assign drain_o     = (state_q == CAP_TRIGGERED) \|\| (state_q == CAP_FLUSH);` | `assign drain_o     = (state_q == CAP_TRIGGERED) && (state_q == CAP_FLUSH);` | control | test_capture_ctrl:default | killed |
-| m06 | rtl/ot_axi_writer.sv | 263 | `assign rd_en = rd_room && rd_more;` | `assign rd_en = rd_room \|\| rd_more;` | control | test_axi_writer:default | killed |
-| m07 | rtl/ot_rec_ring.sv | 116 | `ovf_d      = ovf_q \|\| drop;` | `ovf_d      = ovf_q && drop;` | control | test_rec_ring:default | killed |
-| m08 | rtl/ot_uart_rx.sv | 270 | `data_done_q <= bit_sample && last_bit && !drop_frame;` | `data_done_q <= bit_sample \|\| last_bit && !drop_frame;` | control | test_uart_rx:os16 | killed |
-| m09 | rtl/ot_axi_writer.sv | 325 | `rd_last_d = rd_fifo_q[0] == LenW'(1);` | `rd_last_d = rd_fifo_q[0] != LenW'(1);` | control | test_axi_writer:default | killed |
-| m10 | rtl/ot_rec_pack.sv | 49 | `if (!grant_any && frame_valid_i[cand_idx]) begin` | `if (!grant_any \|\| frame_valid_i[cand_idx]) begin` | control | test_rec_pack:default | killed |
-| m11 | rtl/ot_capture_ctrl.sv | 83 | `if (glb_cfg_q.trig_mode == TRIG_PULSE) begin` | `if (glb_cfg_q.trig_mode != TRIG_PULSE) begin` | control | test_capture_ctrl:default | killed |
-| m12 | rtl/ot_glitch_filter.sv | 28 | `cnt_d = (cnt_q == CntMax) ? CntMax : cnt_q + 2'd1;` | `cnt_d = (cnt_q != CntMax) ? CntMax : cnt_q + 2'd1;` | control | test_glitch_filter:default | killed |
-| m13 | rtl/ot_uart_rx.sv | 283 | `assign brk_o = strobe_o && brk_now;` | `assign brk_o = strobe_o \|\| brk_now;` | control | test_uart_rx:os16 | killed |
-| m14 | rtl/ot_axi_writer.sv | 398 | `if (start_i \|\| fresh_q) begin` | `if (start_i && fresh_q) begin` | control | test_axi_writer:default | killed |
-| m15 | rtl/ot_axi_writer.sv | 320 | `if (rd_left_q != '0) begin` | `if (rd_left_q == '0) begin` | control | test_axi_writer:default | killed |
-| m16 | rtl/ot_rec_ring.sv | 80 | `wr_en          = 1'b0;` | `wr_en          = 1'b1;` | data | test_rec_ring:default | killed |
-| m17 | rtl/ot_uart_rx.sv | 368 | `edge_stale_q <= 1'b1;` | `edge_stale_q <= 1'b0;` | data | test_uart_rx:os16 | killed |
-| m18 | rtl/ot_uart_rx.sv | 402 | `frame_valid_q <= 1'b0;` | `frame_valid_q <= 1'b1;` | data | test_uart_rx:os16 | killed |
-| m19 | rtl/ot_glitch_filter.sv | 35 | `line_d = 1'b0;` | `line_d = 1'b1;` | data | test_glitch_filter:default | killed |
-| m20 | rtl/ot_uart_rx.sv | 139 | `tcnt_d = '0;` | `tcnt_d = '1;` | data | test_uart_rx:os16 | killed |
-| m21 | rtl/ot_axi_writer.sv | 402 | `bus_err_d = 1'b0;` | `bus_err_d = 1'b1;` | data | test_axi_writer:default | killed |
-| m22 | rtl/ot_rec_ring.sv | 119 | `drop_cnt_d = drop_cnt_q + 1'b1;` | `drop_cnt_d = drop_cnt_q - 1'b1;` | data | test_rec_ring:default | killed |
-| m23 | rtl/ot_axi_writer.sv | 309 | `req_d.b_ready = 1'b1;` | `req_d.b_ready = 1'b0;` | data | test_axi_writer:default | killed |
-| m24 | rtl/ot_uart_rx.sv | 113 | `assign last_bit_idx = cfg_i.data_bits - BitIdxW'(1);` | `assign last_bit_idx = cfg_i.data_bits + BitIdxW'(1);` | data | test_uart_rx:os16 | killed |
-| m25 | rtl/ot_uart_rx.sv | 251 | `par_err_d = ones_odd_q ^ line_i ^ par_odd;` | `par_err_d = ones_odd_q \| line_i ^ par_odd;` | data | test_uart_rx:os16 | killed |
-| m26 | rtl/ot_axi_writer.sv | 345 | `unread_d = unread_d + PTR_W'(issue_len);` | `unread_d = unread_d - PTR_W'(issue_len);` | data | test_axi_writer:default | killed |
-| m27 | rtl/ot_uart_rx.sv | 236 | `any_one_d  = 1'b0;` | `any_one_d  = 1'b1;` | data | test_uart_rx:os16 | killed |
-| m28 | rtl/ot_capture_ctrl.sv | 148 | `ts_q <= '0;` | `ts_q <= '1;` | data | test_capture_ctrl:default | killed |
-| m29 | rtl/ot_rec_pack.sv | 45 | `grant_idx = '0;` | `grant_idx = '1;` | data | test_rec_pack:default | survived |
-| m30 | rtl/ot_rec_ring.sv | 122 | `drop_cnt_d = '0;` | `drop_cnt_d = '1;` | data | test_rec_ring:default | killed |
+| m01 | rtl/ot_capture_ctrl.sv | 120 | `assign firing_event = trig_event && fire_q;` | `assign firing_event = trig_event \|\| fire_q;` | control | test_capture_ctrl:default::trigger_modes_and_gating | killed |
+| m02 | rtl/ot_capture_ctrl.sv | 100 | `assign arm_pend_d = arm_req && !arm_start && !halting;` | `assign arm_pend_d = arm_req \|\| !arm_start && !halting;` | control | test_capture_ctrl:default::arm_request | killed |
+| m03 | rtl/ot_rec_ring.sv | 114 | `assign rd_fire     = rd_en_i && (avail_o != '0);` | `assign rd_fire     = rd_en_i \|\| (avail_o != '0);` | control | test_rec_ring:default::full_buffer_drop | killed |
+| m04 | rtl/ot_uart_rx.sv | 514 | `assign data_done_o = data_done_q && !ts_clear_i;` | `assign data_done_o = data_done_q \|\| !ts_clear_i;` | control | test_uart_rx:os16::start_edge_against_window | killed |
+| m05 | rtl/ot_uart_rx.sv | 122 | `assign par_en = (cfg_i.parity == PAR_EVEN) \|\| (cfg_i.parity == PAR_ODD);` | `assign par_en = (cfg_i.parity == PAR_EVEN) && (cfg_i.parity == PAR_ODD);` | control | test_uart_rx:os16::errors_and_false_starts | killed |
+| m06 | rtl/ot_capture_ctrl.sv | 196 | `assign flush_end = wr_idle_i && (ring_off \|\| (ring_empty_i && (stop_q \|\| !in_flight)));` | `assign flush_end = wr_idle_i \|\| (ring_off \|\| (ring_empty_i && (stop_q \|\| !in_flight)));` | control | test_capture_ctrl:default::flush_without_ring | killed |
+| m07 | rtl/ot_trig_match.sv | 102 | `len_match[len] = len_match[len] && cand_valid[len-1-i] &&` | `len_match[len] = len_match[len] \|\| cand_valid[len-1-i] &&` | control | test_trig_match:default::test_overlap | killed |
+| m08 | rtl/ot_uart_rx.sv | 213 | `assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;` | `assign tick_last = (state_q != RX_START) ? tick_half_last : tick_bit_last;` | control | test_uart_rx:os16::start_edge_against_window | killed |
+| m09 | rtl/ot_axi_writer.sv | 283 | `assign w_fire = req_q.w_valid && axi_rsp_i.w_ready;` | `assign w_fire = req_q.w_valid \|\| axi_rsp_i.w_ready;` | control | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m10 | rtl/ot_uart_rx.sv | 253 | `if (tick_last && last_bit) begin` | `if (tick_last \|\| last_bit) begin` | control | test_uart_rx:os16::start_edge_against_window | killed |
+| m11 | rtl/ot_glitch_filter.sv | 30 | `cnt_d = (cnt_q == CntMin) ? CntMin : cnt_q - 2'd1;` | `cnt_d = (cnt_q != CntMin) ? CntMin : cnt_q - 2'd1;` | control | test_glitch_filter:default::isolated_pulses | killed |
+| m12 | rtl/ot_capture_ctrl.sv | 328 | `assign fire_o       = fire_q && capture;` | `assign fire_o       = fire_q \|\| capture;` | control | test_capture_ctrl:default::trigger_modes_and_gating | killed |
+| m13 | rtl/ot_uart_rx.sv | 201 | `assign last_bit = (bit_idx_q == last_bit_idx);` | `assign last_bit = (bit_idx_q != last_bit_idx);` | control | test_uart_rx:os16::start_edge_against_window | killed |
+| m14 | rtl/ot_uart_rx.sv | 179 | `assign samp_val = (vote_ones >= VoteMajority);` | `assign samp_val = (vote_ones > VoteMajority);` | control | test_uart_rx:os8::false_start_then_real_start | killed |
+| m15 | rtl/ot_capture_ctrl.sv | 232 | `if (!arm_i) begin` | `if (arm_i) begin` | control | test_capture_ctrl:default::arm_request | killed |
+| m16 | rtl/ot_capture_ctrl.sv | 135 | `evt_left_d = evt_left_q - 1'b1;` | `evt_left_d = evt_left_q + 1'b1;` | data | test_capture_ctrl:default::nth_event | killed |
+| m17 | rtl/ot_rec_pack.sv | 55 | `grant_any       = 1'b1;` | `grant_any       = 1'b0;` | data | test_rec_pack:default::round_robin_all_requesting | killed |
+| m18 | rtl/ot_axi_writer.sv | 306 | `req_d.aw.lock  = 1'b0;` | `req_d.aw.lock  = 1'b1;` | data | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m19 | rtl/ot_axi_writer.sv | 273 | `fresh_d = 1'b1;` | `fresh_d = 1'b0;` | data | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m20 | rtl/ot_rec_ring.sv | 129 | `drop_cnt_d = drop_cnt_q + 1'b1;` | `drop_cnt_d = drop_cnt_q - 1'b1;` | data | test_rec_ring:default::full_buffer_drop | killed |
+| m21 | rtl/ot_uart_rx.sv | 223 | `tcnt_d = '0;` | `tcnt_d = '1;` | data | test_uart_rx:os16::start_edge_against_window | killed |
+| m22 | rtl/ot_tick_gen.sv | 22 | `assign {carry_d, acc_d} = {1'b0, acc_q} + {1'b0, baud_inc_i};` | `assign {carry_d, acc_d} = {1'b0, acc_q} - {1'b0, baud_inc_i};` | data | test_tick_gen:default::top_rate_and_consecutive_ticks | killed |
+| m23 | rtl/ot_trig_match.sv | 125 | `pat_match_q <= 1'b0;` | `pat_match_q <= 1'b1;` | data | test_trig_match:default::test_overlap | killed |
+| m24 | rtl/ot_trig_match.sv | 73 | `hist_valid_q <= {hist_valid_q[HistDepth-2:0], 1'b1};` | `hist_valid_q <= {hist_valid_q[HistDepth-2:0], 1'b0};` | data | test_trig_match:default::test_reset_clears_history | killed |
+| m25 | rtl/ot_uart_rx.sv | 474 | `frame_stale_q <= 1'b1;` | `frame_stale_q <= 1'b0;` | data | test_uart_rx:os16::clear_in_data_done_cycle | killed |
+| m26 | rtl/ot_axi_writer.sv | 357 | `rd_fifo_cnt_d = rd_fifo_cnt_q - 1'b1;` | `rd_fifo_cnt_d = rd_fifo_cnt_q + 1'b1;` | data | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m27 | rtl/ot_axi_writer.sv | 275 | `fresh_d = 1'b0;` | `fresh_d = 1'b1;` | data | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m28 | rtl/ot_axi_writer.sv | 468 | `w_done_d = w_done_d - 1'b1;` | `w_done_d = w_done_d + 1'b1;` | data | test_axi_writer:default::test_full_bursts_and_flush | killed |
+| m29 | rtl/ot_uart_rx.sv | 500 | `frame_valid_q <= 1'b1;` | `frame_valid_q <= 1'b0;` | data | test_uart_rx:os16::start_edge_against_window | killed |
+| m30 | rtl/ot_uart_rx.sv | 337 | `par_err_d = ones_odd_q ^ samp_val ^ par_odd;` | `par_err_d = ones_odd_q \| samp_val ^ par_odd;` | data | test_uart_rx:os16::errors_and_false_starts | killed |
 
 ## Waivers
 
 At most two survivors may be waived, each with its reason, as `- mNN: reason`.
-
-- m29: equivalent by inspection, not proved: `grant_idx` keeps its default only in a cycle without a grant, and it reaches state only through `grant_frame` and `rec_d`, which the record register loads and `push_q` reports only when `grant_any` is set, when `grant_idx` is the granted channel; so no output of `ot_rec_pack` can differ.
 
 ## Equivalent
 
