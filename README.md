@@ -29,7 +29,7 @@ cocotb 2.1, cocotbext-uart 0.1.4 and cocotbext-axi 0.1.28, sigrok-cli with its
 protocol decoders. `.ci/run` installs the Python packages (pip) and
 sigrok-cli (apt), then runs the test command:
 
-    make lint test elab
+    make lint test elab coverage formal mutants
 
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
   `-Wextra -Werror` on the whole file list, Verible's format check on all
