@@ -1332,9 +1332,9 @@ has a fixed, named seed. Builds use random initial state and assertions on.
 Each cover point below is observed from the design's own signals: by the SV
 ``cover property`` (or covergroup bin set) of the same name in
 ``tests/cover/<unit>_cover.sv``, bound into the unit in coverage builds,
-every bin of which must be hit; or, for a measured figure (``cp_tick_drift``,
-``cp_rx_rate_minus2``, ``cp_rx_rate_plus2``, ``cp_trig_latency``), by the
-test check named in ``tests/cover/measured.txt``. ``make coverage`` reads the
+every bin of which must be hit; or, for a measured figure (the points listed
+in ``tests/cover/measured.txt``: tick drift, the rate figures, the 8x glitch
+measurement and the trigger latency), by the test check named there. ``make coverage`` reads the
 hits from the merged coverage data and fails on a point not hit.
 
 ============================ =========================================================

@@ -1,47 +1,70 @@
 # odeon-trig
 
-The digital part of a four-channel serial (UART) trigger and capture front end
+Release 1.0 of `odeon_trig`. The digital part of a four-channel serial (UART) trigger and capture front end
 for a bench logic analyzer, in SystemVerilog. It decodes every frame on raw
 asynchronous lines, raises `trig_o` one clock after the stop-bit sample of a
-frame that matches a byte pattern or shows a line error, and writes 64-bit
-timestamped records to memory through an AXI4 write master. Target clock:
-50 MHz on sky130hd. The specification is `doc/spec.rst`.
+frame that matches a byte pattern or shows a line error (on the n-th such
+event if asked), and writes 64-bit timestamped records to memory through an
+AXI4 write master: pre-trigger records, the trigger record, whose address it
+reports, and a post-trigger count after which the capture stops by itself.
+Target clock: 50 MHz on sky130hd. The specification is `doc/spec.rst`.
+
+A companion block, **odeon-spi** (top `odeon_spi`, spec `doc/odeon_spi.rst`),
+decodes and triggers on one SPI bus and writes its records through the same
+capture buffer, controller and AXI4 writer. It has its own file list
+(`rtl/spi/odeon_spi.f`), tests (`tests/spi/`) and flow settings
+(`flow/spi/`); `make lint elab test` cover it.
 
 ## Layout
 
 | path | what |
 |---|---|
 | `rtl/` | one module per file; `odeon_trig.f` is the file list in compile order; `ot_pkg.sv` holds the types; `ot_assert.svh` the assertion macro; `lint.vlt` the Verilator waiver with its reason |
+| `rtl/spi/` | the SPI block's own units (`os_` prefix), its package and file list |
 | `tests/run.py` | builds and runs every cocotb test on Verilator, in parallel, on fixed seeds |
 | `tests/unit/` | unit tests, one file per unit, and thin harnesses |
 | `tests/top/` | top-level testbench: harness, bench, tests |
 | `tests/common/` | AXI4 write flattening and protocol checker shared by the harnesses |
 | `tests/netlist/` | gate-level checks of the synthesized netlist (`make netlist`) |
-| `tests/model/` | Python reference model of the receive path, trigger and capture path, written from the specification |
+| `tests/spi/` | the SPI block's harness, bench and tests |
+| `tests/model/` | Python reference models of the receive path, trigger, capture path and SPI front end, written from the specifications |
+| `tests/cover/` | coverage run and report (`make coverage`): cover-point bind modules, exclusions, measured-figure points |
+| `tests/mutants/` | the deliberate-fault table and its runner (`make mutants`) |
+| `formal/` | SymbiYosys wrappers and tasks (`make formal`) |
 | `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed so far) |
-| `flow/` | elaboration check (`elab.tcl`), OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`) |
-| `doc/spec.rst` | specification |
+| `flow/` | elaboration check (`elab.tcl`), OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`); `flow/spi/` the SPI block's |
+| `doc/spec.rst`, `doc/odeon_spi.rst` | specifications |
 
 ## Running
 
-Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, Python 3 with
-cocotb 2.1, cocotbext-uart 0.1.4 and cocotbext-axi 0.1.28, sigrok-cli with its
-protocol decoders. `.ci/run` installs the Python packages (pip) and
-sigrok-cli (apt), then runs the test command:
+Tools: Verilator 5, slang, Verible, Yosys with `read_slang`, SymbiYosys with
+yices and bitwuzla, eqy, Python 3 with cocotb 2.1, cocotbext-uart 0.1.4,
+cocotbext-axi 0.1.28 and cocotbext-spi 0.5.0, sigrok-cli with its protocol
+decoders. `.ci/run` installs the Python packages (pip) and sigrok-cli (apt),
+checks that the other tools are on PATH, then runs the test command:
 
     make lint test elab coverage formal mutants
 
+On this project's 8-core machine `.ci/run` took 34 minutes in a fresh clone
+with an empty HOME (with a layout running beside it): `make test` and
+`make coverage` each run the whole suite, `make formal` about a minute,
+`make mutants` a few minutes.
+
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
-  `-Wextra -Werror` on the whole file list, Verible's format check on all
-  SystemVerilog in `rtl/` and `tests/`.
+  `-Wextra -Werror` on each block's file list, Verible's format check on all
+  SystemVerilog in `rtl/`, `tests/` and `formal/`.
 * `make test`: all unit and top-level tests; `python3 tests/run.py FILTER`
   runs those whose name contains FILTER. Builds use random initial state
   (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on; each
   test has a fixed seed derived from its name. A test listed in
   `tests/known_failures.txt` is reported but does not fail the run (none is
   listed).
-* `make elab`: Yosys reads the whole design and fails on any latch,
+* `make elab`: Yosys reads each block's whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
+* `make formal`: every task of `formal/*.sby` (SymbiYosys, PDR or
+  k-induction, unbounded); one line per property; fails on a failed,
+  undecided, timed-out or errored task. The properties, the wrappers'
+  assumptions and the parameters proved are in the spec, section 10.1.
 * `make coverage`: the whole test suite again with Verilator
   `--coverage-line --coverage-user` (`tests/run.py --coverage`), every
   `coverage.dat` merged with `verilator_coverage` into an lcov file; prints
@@ -84,29 +107,50 @@ match the records in memory.
 |---|---|---|
 | `N_CH` | 4 | 1..8 (with a `cfg_t` of N_CH channels) |
 | `OVERSAMPLE` | 16 | 8 or 16 |
-| `ACC_W` | 24 | the width of `baud_inc` in `cfg_t` |
+| `ACC_W` | 24 | 16..32 (a channel uses the low ACC_W bits of the 32-bit `baud_inc`) |
 | `PRE_DEPTH` | 32 | 1..32, a power of two (buffer is 2 x PRE_DEPTH x 64 bits, at most 4,096) |
 | `BURST_LEN` | 16 | 1..PRE_DEPTH |
 | `MAX_OUTSTANDING` | 2 | 1..2 |
+| `AW_ID`, `AW_CACHE`, `AW_PROT` | 0, 4'b0011, 3'b000 | any (AWCACHE default: normal non-cacheable bufferable) |
+
+Outputs besides the AXI4 master: `trig_o`, `wr_ptr_o`, sticky `ovf_o`,
+`bus_err_o`, `wrap_o` and `done_o` (the capture stopped on its
+`post_count`), `busy_o`, and `trig_addr_o` with `trig_addr_valid_o` (the
+trigger record's byte address in memory, once its burst is acknowledged).
+The integrator's obligations are in the spec, section 1.4.
 
 ## Measured figures
 
 | figure | requirement | measured | by |
 |---|---|---|---|
-| T1 trigger latency | at most 3 clocks after the first-stop-bit strobe, the same everywhere | 1 clock on all four channels for pattern (1 to 4 bytes, masked), parity, framing and break triggers | `make test` (`test_top_trig_latency`) |
+| T1 trigger latency | at most 3 clocks after the first-stop-bit strobe, the same everywhere | 1 clock on all four channels for pattern (1 to 4 bytes, masked), parity, framing and break triggers, for `trig_count` 1, 2 and 300, and for a sequence straddling two configuration applies | `make test` (`test_top_trig_latency`, `test_top_trig_count`, `test_top_cfg_unchanged`) |
 | T2 rate tolerance | zero byte errors, 8N2 at 16x, sender off by ±2%, 2,000 random frames per channel and per offset | one channel at 115,200 baud nominal: 0 errors in 2,000 frames at -2.003% and at +2.004%; all four channels at once through memory, 1 Mbaud nominal: 0 errors in 2,000 frames on each channel at -2.057% and at +2.041% | `make test` (`test_channel_rx` variants `t2_minus2`, `t2_plus2`; `test_top_t2` variants `sender_minus2`, `sender_plus2`) |
-| T3 glitches | pulses under two ticks never start a frame or change a bit | at 16x: no frame from 120 pulses on an idle line, no bit changed in 240 frames with such a pulse | `make test` (`test_channel_rx:os16`, `test_glitch_filter`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | every net routed, 0 router DRC and 0 antenna violations; worst setup slack +7.66 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner); 18,012 cells after synthesis, 344,345 um^2 at 50% utilization | `make pnr` (run once, outside CI, on this RTL) |
-| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 1,300 output checks after reset, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`) |
-| tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24) | `make test` (`test_tick_gen`) |
+| T2 at 8x (a figure, the target is 16x) | - | 8N2, 115,200 baud: 0 errors in 2,000 frames at -5.255% and at +3.500% | `make test` (`test_channel_rx` variants `t2_os8_minus`, `t2_os8_plus`) |
+| T3 glitches | pulses under two ticks never start a frame or change a bit | at 16x: no frame from 120 pulses on an idle line, no bit changed in 240 frames with such a pulse; at 8x: no bit changed in 1,040 frames, each with one such pulse, every bit position and tick phase 13 times, and no frame from 200 pulses on an idle line | `make test` (`test_channel_rx` variants `os16`, `t3_os8`; `test_glitch_filter`) |
+| tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
+| coverage | 90% of lines and branches, every test-plan point | 813/813 lines and 336/336 branches of the `odeon_trig` units (one exclusion: the receiver's unreachable default state arm); all 63 test-plan points hit | `make coverage` |
+| formal | key control properties proved | 56 properties proved unbounded (PDR or k-induction) and 17 cover points reached, on unit wrappers at small parameters (spec 10.1) | `make formal` |
+| mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations (7 diodes inserted); worst setup slack +7.07 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 300,717 um^2 of cells after synthesis, 32,990 instances with fill and taps (6,917 flops) | `make pnr` (run once, outside CI, on this RTL: the `rtl/` of release 1.0) |
+| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`) |
+| SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
+| SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L | `make test` (`test_spi_decode`) |
+
+What release 1.0 was checked by: `.ci/run` (the test command above) in a
+fresh clone, and `make pnr` then `make netlist` once on the same `rtl/`. Not
+run for it: odeon-spi's synthesis or layout (the SPI block is a companion
+block in progress, not part of release 1.0).
 
 ## Known issues
 
-- T3 at OVERSAMPLE 8: a pulse shorter than two ticks that starts within the filter's three-tick delay after a bit edge can move that edge past the 8x sample point and change the bit (6 of 119 such frames in `test_channel_rx:os8`, logged, not asserted); the requirement's figure is a 16x figure, where it holds.
-- Every configuration apply makes every channel re-adopt and so clears its pattern history, even an apply that changes only the global part.
-- Records dropped just before a disarm show only in `ovf_o`: the record that would carry `lost` arrives during the flush and is not kept.
-- With two stop bits, a frame whose first stop bit fired the trigger is not recorded if `arm_i` falls before its second stop bit.
+- T3 at OVERSAMPLE 8 holds for one pulse per frame at nominal edge timing (the measured figure). In an exhaustive analysis outside the suite, with the start edge and one other edge each displaced by one tick in opposite directions, 424 of 141,856 worst-case pulse placements (0.30%) still change a bit; a pulse that merges with the start bit looks like a real early edge.
+- The 8x rate tolerance is lopsided (+3.5% / -5.25%): the vote's middle sample lies 4 to 5 ticks after the bit edge.
+- A pulse under two ticks inside the start bit moves the record's timestamp to the pulse's falling edge (a few ticks late); the frame itself is decoded correctly.
+- Records dropped just before a disarm show only in `ovf_o` unless the next record belongs to a frame captured before the disarm (only those are kept in the flush).
+- The trigger record itself can be dropped when more records complete between the trigger event and its push than the buffer has free entries (small PRE_DEPTH with several channels completing together; memory stalled): `ovf_o` and the next record's `lost` show it, the capture still ends on its count, and `trig_addr_valid_o` stays low.
 - The writer issues a burst at most every third cycle (its address arithmetic is pipelined): no limit at BURST_LEN 16, one beat in three cycles at BURST_LEN 1.
-- Not exercised by any test: the 40-bit timestamp wrap; `ACC_W` other than 24.
-- The coverage, formal and mutation targets (`make coverage formal mutants`) are not built yet.
-- `make pnr` and `make netlist` are not part of CI: their figures above are from one run on this RTL and are not re-measured per landing.
+- `test_top_ts_wrap` deposits the controller's timestamp counter; Verilator ignores the scope of `$assertoff`, so every assertion in the design is off for the few cycles around the deposit.
+- Formal: the writer is proved at BURST_LEN 4, MAX_OUTSTANDING 2 (its default parameters did not finish within the target's time limit); the trigger address value is checked in simulation only, its valid flag is proved.
+- odeon-spi: the trigger latency is 1 + L clocks with a line filter of length L, so its 3-clock figure holds for L up to 2; its record timestamp is 35 bits (wraps after 687 s); stray clock edges are counted and flagged but trigger nothing; its units other than the line filter are tested through its top only; cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the bench supplies the two cocotb 1.x names it needs; its own `make synth` has not been run.
+- The shared units (synchronizer and RAM wrappers, buffer, controller, writer) still sit in `rtl/` beside the UART block's own units rather than in a folder of their own.
+- `make pnr` and `make netlist` are not part of CI: their figures above are from one run and are not re-measured per landing.
