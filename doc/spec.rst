@@ -1386,7 +1386,7 @@ cp_cfg_zero_inc_disabled     enable with baud_inc 0 in its low ACC_W bits adopts
                              as disabled
 cp_rx_capt                   capt at the strobe, kept through a second stop bit
 cp_rx_inflight               inflight from the cycle after the strobe to the grant
-cp_acc_w_top                 top-level smoke traffic at ACC_W 32 and 16
+cp_acc_w_top                 top-level smoke traffic at ACC_W 32 and 16 (test_top_smoke variants)
 cp_ring_pre_depth_0_1_32     pre-trigger retention at 0, 1 and 32
 cp_ring_full_drop            drop, lost and lost_count, ovf_o
 cp_ring_wrap_at_trigger      buffer pointers wrap at the trigger instant

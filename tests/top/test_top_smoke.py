@@ -2,19 +2,26 @@
 channels with different formats, arm, pre-trigger traffic, a two-byte pattern
 trigger, post-trigger traffic that wraps the memory ring, disarm and flush;
 memory, trig_o and sigrok-cli's decode are checked against the models.
+The same traffic runs on builds at ACC_W 32 and 16, the legal range's ends,
+with every increment computed from its rate at that width (at 32 the bits
+above 24 carry the rate) and the models run at the same ACC_W.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
     "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "variants": [{"name": "default"},
+                 {"name": "acc_w32", "parameters": {"ACC_W": 32}},
+                 {"name": "acc_w16", "parameters": {"ACC_W": 16}}],
     "timeout_s": 600,
 }
 
 import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
-from top_bench import (PAR_EVEN, PAR_NONE, PAR_ODD, GlbCfg, TopBench, TxFormat, channel_cfg,
-                       stall_gen)
-from model.ot_types import Record
+from model.ot_types import ACC_W as ACC_W_DEFAULT
+from model.ot_types import Record, baud_inc_for
+from top_bench import (ACC_W, OVERSAMPLE, PAR_EVEN, PAR_NONE, PAR_ODD, GlbCfg, TopBench,
+                       TxFormat, channel_cfg, stall_gen)
 
 FORMATS = [TxFormat(1_000_000, 8, PAR_NONE, 0), TxFormat(2_000_000, 7, PAR_EVEN, 0),
            TxFormat(500_000, 8, PAR_ODD, 1), TxFormat(1_250_000, 9, PAR_NONE, 0)]
@@ -25,14 +32,19 @@ PATTERN = [0x41, 0x42]
 async def test_smoke(dut):
     """Arm, pre-trigger records, pattern trigger, post-trigger records, a
     memory ring wrap, disarm, flush, sigrok-cli cross-check.
-    Cover points: cp_trig_latency (one pattern only)."""
-    bench = TopBench(dut, "top-smoke")
+    Cover points: cp_trig_latency (one pattern only), cp_acc_w_top."""
+    bench = TopBench(dut, "top-smoke" if ACC_W == ACC_W_DEFAULT else f"top-acc-w{ACC_W}")
     for c, fmt in enumerate(FORMATS):
         bench.fmt[c] = fmt
     await bench.start()
     rng = bench.rng
     bench.stalls(stall_gen(rng, 0.2), stall_gen(rng, 0.2), stall_gen(rng, 0.2))
     chans = [channel_cfg(fmt) for fmt in FORMATS]
+    for cfg, fmt in zip(chans, FORMATS):
+        assert cfg.baud_inc == baud_inc_for(fmt.baud, OVERSAMPLE, acc_w=ACC_W)
+        assert 0 < cfg.baud_inc < (1 << ACC_W)
+        if ACC_W == 32:
+            assert cfg.baud_inc >> 24, "the increment does not use the bits above 24"
     chans[0].pat_len = 2
     chans[0].pat_byte = PATTERN + [0, 0]
     chans[0].pat_mask = [0xFF, 0xFF, 0, 0]
@@ -73,8 +85,8 @@ async def test_smoke(dut):
     strobe = hits[0][0]
     rise = next(n for n in range(strobe, pred.end_cycle)
                 if bench.out_levels(bench.trig_events, pred.end_cycle)[n])
-    dut._log.info("T1 latency: %d clocks", rise - strobe)
-    assert rise - strobe <= 3
+    dut._log.info("ACC_W %d: T1 latency %d clocks", ACC_W, rise - strobe)
+    assert rise - strobe == 1
     # The model read what was sent (a check of the bench itself).
     for c in range(4):
         sent = [data & ((1 << fmt.data_bits) - 1) for _, fmt, data, kind in bench.tx_log[c]]
@@ -83,3 +95,5 @@ async def test_smoke(dut):
     trig_recs = [Record.unpack(r) for r in session.expected if Record.unpack(r).trigger]
     assert [(r.channel, r.data) for r in trig_recs] == [(0, PATTERN[1])]
     bench.sigrok_check(pred, records, range(4), strict_channels=range(4))
+    if ACC_W != ACC_W_DEFAULT:
+        bench.cover("cp_acc_w_top")
