@@ -1,14 +1,15 @@
 # odeon-trig and its companion odeon-spi: lint, tests, elaboration, sign-off.
 SHELL := /bin/bash
-RTL_F    := rtl/odeon_trig.f
-RTL_SRC  := $(addprefix rtl/,$(shell sed -e 's://.*::' -e '/^+/d' $(RTL_F)))
+RTL_F    := rtl/uart/odeon_trig.f
 TOP      := odeon_trig
 SPI_F    := rtl/spi/odeon_spi.f
 SPI_TOP  := odeon_spi
-SV_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/spi/*.sv tests/*/*.sv formal/*.sv)
+# A file list's paths are relative to its own folder.
+list_src  = $(abspath $(addprefix $(dir $(1)),$(shell sed -e 's://.*::' -e '/^+/d' $(1))))
+SV_FILES := $(wildcard rtl/*/*.sv rtl/*/*.svh tests/*/*.sv formal/*.sv)
 # Units linted on their own as well as inside their block's top.
-LINT_TOPS := $(filter-out ot_pkg,$(basename $(notdir $(RTL_SRC))))
-SPI_LINT_TOPS := $(filter-out os_pkg,$(basename $(notdir $(wildcard rtl/spi/*.sv))))
+LINT_TOPS := $(filter-out ot_pkg ot_uart_pkg,$(basename $(notdir $(call list_src,$(RTL_F)))))
+SPI_LINT_TOPS := $(filter-out ot_pkg os_pkg ot_%,$(basename $(notdir $(call list_src,$(SPI_F)))))
 JOBS     ?= $(shell nproc)
 export TMPDIR ?= /tmp
 
@@ -76,9 +77,11 @@ elab:
 	yosys -q -l build/elab.log -p 'read_slang -DSYNTHESIS -F $(RTL_F) --top $(TOP); tcl flow/elab.tcl'
 	yosys -q -l build/elab_spi.log -p 'read_slang -DSYNTHESIS -F $(SPI_F) --top $(SPI_TOP); tcl flow/elab.tcl'
 
-# Layout with the stock OpenROAD flow (outside the per-landing CI).
+# Synthesis and layout with the stock OpenROAD flow (outside the per-landing
+# CI), of the block BLOCK names: uart (odeon_trig) or spi (odeon_spi).
+BLOCK ?= uart
 ORFS_MAKE = $(MAKE) -C build/pnr -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/flow/config.mk NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/build/pnr
+	DESIGN_CONFIG=$(CURDIR)/flow/$(BLOCK)/config.mk NUM_CORES=$(JOBS) WORK_HOME=$(CURDIR)/build/pnr
 
 synth:
 	mkdir -p build/pnr

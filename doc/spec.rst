@@ -23,19 +23,30 @@ master. One clock, ``clk_i``, 50 MHz; one active-low asynchronous reset.
                (every clk)   (steps on tick)      |  ^  (valid/ready)  (round robin,
                                  ^                |  |                  64-bit record)
              ot_tick_gen --------+----------------+  |                      |
-             (phase accumulator)                  v  |hit -> record          v
-                                            ot_trig_match              ot_rec_ring
-                                                  | hit                (ot_ram_1r1w 64 x 64)
-                                                  v                         |
-  arm_i ---------------------------------> ot_capture_ctrl <--------> ot_axi_writer
-                                           trig_o, busy_o,     axi_req_o / axi_rsp_i,
-                                           40-bit time base    wr_ptr_o, bus_err_o, wrap_o
+             (phase accumulator)                  v  |hit -> record          |
+                                                                     ........v................
+                                            ot_trig_match            : ot_rec_ring           :
+                                                  | hit              : (ot_ram_1r1w 64 x 64) :
+                                         .........v..................:      |                :
+  arm_i ---------------------------------> ot_capture_ctrl <--------> ot_axi_writer          :
+                                         : trig_o, busy_o,     axi_req_o / axi_rsp_i,        :
+                                         : 40-bit time base    wr_ptr_o, bus_err_o, wrap_o   :
+                                         :............................... ot_capture_path ....:
   cfg_i, cfg_apply_i -> ot_cfg_shadow -> each channel adopts its part at an idle point;
                                          the global part is taken at arm
 
-``odeon_trig`` is the top: N_CH ``ot_channel`` instances and the shared units,
-wiring only. Every unit is one module in one file under ``rtl/``; ``ot_pkg``
-holds the types, defaults and field positions used below.
+``odeon_trig`` is the top: the configuration shadow, N_CH ``ot_channel``
+instances, the record packer and the shared capture path ``ot_capture_path``,
+wiring only. ``ot_capture_path`` holds the buffer, the controller and the
+writer and their wiring, nothing else (section 7.4): a block's front end and
+packer hand it their hits and 64-bit records and take back the time base and
+the capture controls. Every unit is one module in one file. The units every
+block shares (synchronizer and RAM wrappers, buffer, controller, writer, and
+the capture path that holds the last three) and their
+package ``ot_pkg`` (global configuration, capture states, the record's common
+fields, AXI structs) are in ``rtl/common/``; odeon-trig's own units and its
+package ``ot_uart_pkg`` (channel configuration, frame and record layout) are
+in ``rtl/uart/``.
 
 1.1 Parameters
 --------------
@@ -54,13 +65,16 @@ MAX_OUTSTANDING  2       1..2              AXI write bursts awaiting a response
 AW_ID            0       4 bits            AWID of every burst
 AW_CACHE         0011    4 bits            AWCACHE: normal non-cacheable bufferable
 AW_PROT          000     3 bits            AWPROT: unprivileged, secure, data
-cfg_t            ot_pkg  struct            configuration type (``ch`` array of N_CH
+cfg_t            package struct            configuration type, default
+                                           ``ot_uart_pkg::cfg_t`` (``ch`` array of N_CH
                                            ``ch_cfg_t``, ``glb`` of ``glb_cfg_t``)
 axi_req_t,       ot_pkg  struct            AXI4 write request and response types
 axi_rsp_t
 ================ ======= ================= ==========================================
 
-The top checks these at elaboration and stops on an illegal set.
+The top checks these at elaboration and stops on an illegal set; PRE_DEPTH,
+BURST_LEN and MAX_OUTSTANDING are checked inside it by ``ot_capture_path``
+(section 7.4), the others by the top itself.
 
 1.2 Top-level ports
 -------------------
@@ -908,6 +922,59 @@ those records, however the capture ends. Frames still in flight when
 ``stop`` sets are not taken; one still waiting for the packer at the next arm
 is discarded by ``ts_clear`` (section 4.4).
 
+7.4 Capture path (``ot_capture_path``)
+--------------------------------------
+
+``ot_capture_path`` is the protocol-neutral back end that every block
+instantiates once: one ``ot_rec_ring``, one ``ot_capture_ctrl`` and one
+``ot_axi_writer``, connected to each other as below, and nothing else (no
+flop and no logic of its own beyond that wiring). Its behaviour is therefore exactly that of
+sections 5.2, 5.3, 7.1 to 7.3 and 8. A block's top holds its front end, its
+packer and this unit. Parameter N_HIT is the number of hit and in-flight
+inputs, the controller's N_CH: odeon_trig sets it to N_CH. The unit's ports
+are in section 12.
+
+Connections between the three units:
+
+====================================== ===============================================
+input                                  driven by
+====================================== ===============================================
+ring ``clear_i``, writer ``start_i``   controller ``arm_start_o``
+ring ``store_i``, ``pretrig_i``,       controller ``store_o``, ``pretrig_o``,
+``flush_capt_i``                       ``flush_capt_o``
+ring ``pre_depth_i``                   controller ``glb_cfg_o.pre_depth`` (latched)
+ring ``rd_en_i``, ``commit_i``,        writer ``rd_en_o``, ``commit_o``,
+``commit_len_i``                       ``commit_len_o``
+controller ``wr_idle_i``,              writer ``idle_o``, ``bus_err_o``
+``bus_err_i``
+controller ``ring_empty_i``,           ring ``empty_o``, ``stored_o``,
+``stored_i``, ``stored_trig_i``,       ``stored_trig_o``, ``dropped_trig_o``
+``dropped_trig_i``
+writer ``ring_base_i``                 controller ``ring_base_o``
+writer ``ring_size_i``,                controller ``glb_cfg_o.ring_size``,
+``flush_timeout_i``                    ``glb_cfg_o.flush_timeout`` (latched)
+writer ``drain_i``, ``flush_i``,       controller ``drain_o``, ``flush_o``,
+``trig_lost_i``                        ``trig_lost_o``
+writer ``avail_i``, ``rd_data_i``      ring ``avail_o``, ``rd_data_o``
+====================================== ===============================================
+
+From the unit's inputs: ``arm_i``, ``hit_i``, ``inflight_i`` and
+``glb_cfg_i`` (the pending global configuration) go to the controller,
+``push_i`` and ``push_rec_i`` to the ring, ``push_capt_i`` to both, and
+``axi_rsp_i`` to the writer. Its outputs are the controller's ``ts_o``,
+``ts_clear_o``, ``arm_start_o``, ``capture_o`` and ``fire_o`` (for the front
+end) and ``trig_o``, ``busy_o`` and ``done_o``; the ring's ``ovf_o``; the
+writer's ``axi_req_o``, ``wr_ptr_o``, ``bus_err_o``, ``wrap_o``,
+``trig_addr_o`` and ``trig_addr_valid_o``. Not used outside the three units:
+the controller's ``state_o``, the ring's ``held_o`` (both for tests and debug)
+and the latched ``glb_cfg_o`` fields ``ring_base`` (the writer takes
+``ring_base_o``), ``trig_mode``, ``post_count`` and ``trig_count`` (the
+controller uses its own latched copy).
+
+The unit stops at elaboration on N_HIT below 1, and on PRE_DEPTH, BURST_LEN
+or MAX_OUTSTANDING outside the legal sets of section 1.1 (BURST_LEN also at
+most 256, the AXI4 limit); it gives the writer ``PTR_W`` (section 12).
+
 8. AXI4 writer (``ot_axi_writer``)
 ==================================
 
@@ -1202,8 +1269,10 @@ clock   50 MHz closed on sky130hd, slow and fast corners        ``make pnr``, th
 ===================
 
 These port lists are binding: units and their tests are written from them.
-Types ``ch_cfg_t``, ``glb_cfg_t``, ``cfg_t``, ``frame_t``, ``rec_t``,
-``cap_state_e`` are from ``ot_pkg``. Every unit also has ``clk_i`` and
+Types ``ch_cfg_t``, ``cfg_t``, ``frame_t`` and ``uart_rec_t`` (the record
+layout of section 6) are from ``ot_uart_pkg``; ``glb_cfg_t``, ``cap_state_e``
+and ``rec_t`` (a record with only the common fields named: ``trigger``,
+``lost``, ``lost_count``) from ``ot_pkg``. Every unit also has ``clk_i`` and
 ``rst_ni``. Module parameters use the requirement's names; ``PTR_W =
 $clog2(2*PRE_DEPTH) + 1`` (7 by default) is the width of every buffer count
 and burst length below. Widths in brackets; one bit where none is given.
@@ -1268,7 +1337,7 @@ and burst length below. Widths in brackets; one bit where none is given.
 
 ``ot_rec_pack #(N_CH = 4)``
   in ``frame_valid_i[N_CH]``, ``frame_i`` (``frame_t [N_CH-1:0]``); out
-  ``frame_ready_o[N_CH]``, ``push_o``, ``push_rec_o`` (``rec_t``, lost
+  ``frame_ready_o[N_CH]``, ``push_o``, ``push_rec_o`` (``uart_rec_t``, lost
   fields 0), ``push_capt_o`` (the pushed frame's ``capt``, only with
   ``push_o``).
 
@@ -1315,6 +1384,21 @@ and burst length below. Widths in brackets; one bit where none is given.
   ``trig_addr_o[32]``, ``trig_addr_valid_o`` (section 8, from flops).
   AW_ID is ``logic [3:0]``, AW_CACHE ``logic [3:0]``, AW_PROT
   ``logic [2:0]``.
+
+``ot_capture_path #(N_HIT = 4, PRE_DEPTH = 32, BURST_LEN = 16, MAX_OUTSTANDING = 2, AW_ID = 0, AW_CACHE = 4'b0011, AW_PROT = 3'b000, type axi_req_t, type axi_rsp_t)``
+  the buffer, controller and writer with the connections of section 7.4;
+  ``PTR_W`` as above for its ``PRE_DEPTH``.
+  In ``arm_i``, ``hit_i[N_HIT]``, ``inflight_i[N_HIT]`` (the front end's,
+  section 7.3), ``push_i``, ``push_rec_i`` (``rec_t``), ``push_capt_i`` (the
+  packer's), ``glb_cfg_i`` (``glb_cfg_t``, the pending copy); out ``ts_o[40]``,
+  ``ts_clear_o``, ``arm_start_o``, ``capture_o``, ``fire_o`` (the
+  controller's, for the front end); ``axi_req_o``, in ``axi_rsp_i``; out
+  ``trig_o``, ``wr_ptr_o[32]``, ``ovf_o``, ``bus_err_o``, ``busy_o``,
+  ``wrap_o``, ``done_o``, ``trig_addr_o[32]``, ``trig_addr_valid_o`` (the
+  top's ports of section 1.2). Every output is its unit's output unchanged.
+  N_HIT is ``int unsigned`` (default ``NHitDefault``); the other parameters
+  as ``ot_axi_writer`` and ``ot_rec_ring``, the types defaulting to
+  ``ot_pkg::axi_req_t`` and ``ot_pkg::axi_rsp_t``.
 
 ``odeon_trig #(N_CH, OVERSAMPLE, ACC_W, PRE_DEPTH, BURST_LEN, MAX_OUTSTANDING, AW_ID, AW_CACHE, AW_PROT, type cfg_t, type axi_req_t, type axi_rsp_t)``
   the ports of section 1.2.

@@ -4,6 +4,7 @@
 
 module fv_ot_channel
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned OVERSAMPLE = 8,
     parameter int unsigned ACC_W = 16

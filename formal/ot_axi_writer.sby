@@ -34,7 +34,7 @@ prove_trig: chformal -assert -remove c:* c:p_trig_* %d
 prove_ring_end: chformal -assert -remove c:* c:p_aw_in_ring c:h_* %u c:p_open_max %u %d
 
 [files]
-../rtl/ot_pkg.sv
-../rtl/ot_assert.svh
-../rtl/ot_axi_writer.sv
+../rtl/common/ot_pkg.sv
+../rtl/common/ot_assert.svh
+../rtl/common/ot_axi_writer.sv
 fv_ot_axi_writer.sv

@@ -20,7 +20,7 @@ read_slang ot_pkg.sv ot_capture_ctrl.sv fv_ot_capture_ctrl.sv --top fv_ot_captur
 prep -top fv_ot_capture_ctrl
 
 [files]
-../rtl/ot_pkg.sv
-../rtl/ot_assert.svh
-../rtl/ot_capture_ctrl.sv
+../rtl/common/ot_pkg.sv
+../rtl/common/ot_assert.svh
+../rtl/common/ot_capture_ctrl.sv
 fv_ot_capture_ctrl.sv

@@ -20,6 +20,6 @@ read_slang ot_glitch_filter.sv fv_ot_glitch_filter.sv --top fv_ot_glitch_filter
 prep -top fv_ot_glitch_filter
 
 [files]
-../rtl/ot_assert.svh
-../rtl/ot_glitch_filter.sv
+../rtl/common/ot_assert.svh
+../rtl/uart/ot_glitch_filter.sv
 fv_ot_glitch_filter.sv

@@ -27,8 +27,8 @@ prove_default: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring
 prep -top fv_ot_rec_ring
 
 [files]
-../rtl/ot_pkg.sv
-../rtl/ot_assert.svh
-../rtl/ot_ram_1r1w.sv
-../rtl/ot_rec_ring.sv
+../rtl/common/ot_pkg.sv
+../rtl/common/ot_assert.svh
+../rtl/common/ot_ram_1r1w.sv
+../rtl/common/ot_rec_ring.sv
 fv_ot_rec_ring.sv

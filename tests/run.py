@@ -117,7 +117,7 @@ def run_one(path_str, variant_name):
     runner.build(sources=sources,
                  hdl_toplevel=build["toplevel"], parameters=params,
                  defines=build.get("defines", {}),
-                 includes=[str(ROOT / "rtl"), str(ROOT / "tests" / "common")],
+                 includes=[str(ROOT / "rtl" / "common"), str(ROOT / "tests" / "common")],
                  build_args=build_args,
                  build_dir=build_dir, always=True,
                  log_file=build_dir / "build.log")

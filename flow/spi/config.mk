@@ -2,7 +2,7 @@
 # synthesis and layout: DESIGN_CONFIG=flow/spi/config.mk).
 FLOW_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 RTL_DIR  := $(abspath $(FLOW_DIR)/../../rtl)
-SPI_DIR  := $(RTL_DIR)/spi
+BLOCK_DIR := $(RTL_DIR)/spi
 
 export DESIGN_NAME     = odeon_spi
 export DESIGN_NICKNAME = odeon_spi
@@ -10,8 +10,8 @@ export PLATFORM        = sky130hd
 
 # The slang front end reads the files in the file list's order; the list
 # names the shared units relative to its own folder.
-export VERILOG_FILES = $(abspath $(addprefix $(SPI_DIR)/,$(shell sed -e 's://.*::' -e '/^+/d' $(SPI_DIR)/odeon_spi.f)))
-export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+export VERILOG_FILES = $(abspath $(addprefix $(BLOCK_DIR)/,$(shell sed -e 's://.*::' -e '/^+/d' $(BLOCK_DIR)/odeon_spi.f)))
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/common
 export VERILOG_DEFINES = -DSYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders become ripple chains too slow for the slow corner.

@@ -1,7 +1,7 @@
 // odeon-spi top: SPI line conditioning, decoder, MOSI and MISO lanes,
 // trigger matcher, configuration shadow and record packer, with the shared
-// capture buffer, capture controller and AXI4 burst writer. Wiring and
-// elaboration-time parameter checks only.
+// capture path (capture buffer, controller and AXI4 burst writer). Wiring
+// and elaboration-time parameter checks only.
 `include "ot_assert.svh"
 
 module odeon_spi
@@ -41,10 +41,8 @@ module odeon_spi
     output logic     [StrayCntW-1:0] stray_cnt_o
 );
 
-  // Width of every buffer count and burst length.
-  localparam int unsigned PTR_W = $clog2(2 * PRE_DEPTH) + 1;
-  // The buffer is 2 x PRE_DEPTH records and must fit the on-chip array limit.
-  localparam int unsigned ArrayBitsMax = 4096;
+  // One trigger matcher: the capture path has a single hit input.
+  localparam int unsigned NHit = 1;
   // Synchronizer bit of each bus line.
   localparam int unsigned LineSclk = 0;
   localparam int unsigned LineCs = 1;
@@ -53,25 +51,11 @@ module odeon_spi
   localparam int unsigned NLines = 4;
 
   // --------------------------------------------------- elaboration checks
-  localparam bit PreDepthLegal = (PRE_DEPTH >= 1) && (2 * PRE_DEPTH * RecW <= ArrayBitsMax)
-                                 && ((PRE_DEPTH & (PRE_DEPTH - 1)) == 0);
-  localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= PRE_DEPTH)
-                                 && (BURST_LEN <= AxiMaxBurstLen);
-  localparam bit OutstandingLegal = (MAX_OUTSTANDING >= 1) && (MAX_OUTSTANDING <= 2);
+  // PRE_DEPTH, BURST_LEN and MAX_OUTSTANDING are checked by the capture path.
   localparam bit CfgLegal = $bits(cfg_t) == $bits(os_cfg_t);
   localparam bit RecLegal = $bits(os_rec_t) == RecW;
-  localparam bit ParamsLegal = PreDepthLegal && BurstLenLegal && OutstandingLegal && CfgLegal
-                               && RecLegal;
+  localparam bit ParamsLegal = CfgLegal && RecLegal;
 
-  if (!PreDepthLegal) begin : g_bad_pre_depth
-    $fatal(1, "odeon_spi: PRE_DEPTH must be a power of two, 1..32");
-  end
-  if (!BurstLenLegal) begin : g_bad_burst_len
-    $fatal(1, "odeon_spi: BURST_LEN must be 1..PRE_DEPTH and at most 256");
-  end
-  if (!OutstandingLegal) begin : g_bad_outstanding
-    $fatal(1, "odeon_spi: MAX_OUTSTANDING must be 1..2");
-  end
   if (!CfgLegal) begin : g_bad_cfg
     $fatal(1, "odeon_spi: cfg_t must be os_cfg_t");
   end
@@ -119,41 +103,15 @@ module odeon_spi
   logic                       inflight;
 
   logic        [     TsW-1:0] ts;
-  cap_state_e                 cap_state;
   logic                       arm_start;
   logic                       ts_clear;
-  glb_cfg_t                   glb_cfg;
-  logic                       store;
-  logic                       pretrig;
-  logic                       drain;
-  logic                       flush;
   logic                       capture;
   logic                       fire;
-  logic                       flush_capt;
-  logic        [AxiAddrW-1:0] ring_base;
-  logic                       stored;
-  logic                       stored_trig;
-  logic                       dropped_trig;
-  logic                       trig_lost;
 
-  logic        [   PTR_W-1:0] avail;
-  logic        [   PTR_W-1:0] held;
-  logic        [    RecW-1:0] rd_data;
-  logic                       ring_empty;
-  logic                       rd_en;
-  logic                       commit;
-  logic        [   PTR_W-1:0] commit_len;
-  logic                       wr_idle;
-  logic                       wr_bus_err;
-
-  // The state, held count, pending flag, adoption strobe and stray strobe
-  // are for tests and debug only; the controller uses its own latched trigger
-  // mode and counts, the writer takes the ring base from the controller, and
-  // the decoder's window replaces ts_clear for SPI words.
+  // The pending flag, adoption strobe and stray strobe are for tests and
+  // debug only, and the decoder's window replaces ts_clear for SPI words.
   logic                       unused_status;
-  assign unused_status = ^{cap_state, held, pend, adopt, stray_edge, ts_clear,
-                           glb_cfg.trig_mode, glb_cfg.ring_base, glb_cfg.post_count,
-                           glb_cfg.trig_count};
+  assign unused_status = ^{pend, adopt, stray_edge, ts_clear};
 
   // ---------------------------------------------------- line conditioning
   ot_sync_2ff #(
@@ -262,7 +220,7 @@ module odeon_spi
       .trigger_o   (word_trigger)
   );
 
-  // ------------------------------------------------------ records, buffer
+  // ------------------------------------------------------------- records
   always_comb begin
     word         = '0;
     word.ts      = word_ts;
@@ -288,106 +246,46 @@ module odeon_spi
       .inflight_o  (inflight)
   );
 
+  // -------------------------------------------------------- capture path
   // The SPI record has the shared fields at the shared positions, so the
   // buffer takes it as its own record type.
-  ot_rec_ring #(
-      .PRE_DEPTH(PRE_DEPTH)
-  ) u_rec_ring (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (arm_start),
-      .store_i       (store),
-      .pretrig_i     (pretrig),
-      .pre_depth_i   (glb_cfg.pre_depth),
-      .push_i        (push),
-      .push_rec_i    (rec_t'(push_rec)),
-      .rd_en_i       (rd_en),
-      .commit_i      (commit),
-      .commit_len_i  (commit_len),
-      .push_capt_i   (push_capt),
-      .flush_capt_i  (flush_capt),
-      .avail_o       (avail),
-      .held_o        (held),
-      .rd_data_o     (rd_data),
-      .empty_o       (ring_empty),
-      .ovf_o         (ovf_o),
-      .stored_o      (stored),
-      .stored_trig_o (stored_trig),
-      .dropped_trig_o(dropped_trig)
-  );
-
-  // ---------------------------------------------------------- controller
-  ot_capture_ctrl #(
-      .N_CH(1)
-  ) u_capture_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .arm_i         (arm_i),
-      .hit_i         (hit),
-      .glb_cfg_i     (pend_glb),
-      .wr_idle_i     (wr_idle),
-      .ring_empty_i  (ring_empty),
-      .bus_err_i     (wr_bus_err),
-      .inflight_i    (inflight),
-      .push_capt_i   (push_capt),
-      .stored_i      (stored),
-      .stored_trig_i (stored_trig),
-      .dropped_trig_i(dropped_trig),
-      .ts_o          (ts),
-      .trig_o        (trig_o),
-      .state_o       (cap_state),
-      .arm_start_o   (arm_start),
-      .ts_clear_o    (ts_clear),
-      .glb_cfg_o     (glb_cfg),
-      .store_o       (store),
-      .pretrig_o     (pretrig),
-      .drain_o       (drain),
-      .flush_o       (flush),
-      .busy_o        (busy_o),
-      .capture_o     (capture),
-      .fire_o        (fire),
-      .flush_capt_o  (flush_capt),
-      .done_o        (done_o),
-      .ring_base_o   (ring_base),
-      .trig_lost_o   (trig_lost)
-  );
-
-  // -------------------------------------------------------------- writer
-  ot_axi_writer #(
+  ot_capture_path #(
+      .N_HIT          (NHit),
+      .PRE_DEPTH      (PRE_DEPTH),
       .BURST_LEN      (BURST_LEN),
       .MAX_OUTSTANDING(MAX_OUTSTANDING),
-      .PTR_W          (PTR_W),
       .AW_ID          (AW_ID),
       .AW_CACHE       (AW_CACHE),
       .AW_PROT        (AW_PROT),
       .axi_req_t      (axi_req_t),
       .axi_rsp_t      (axi_rsp_t)
-  ) u_axi_writer (
+  ) u_capture_path (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (arm_start),
-      .ring_base_i      (ring_base),
-      .ring_size_i      (glb_cfg.ring_size),
-      .flush_timeout_i  (glb_cfg.flush_timeout),
-      .drain_i          (drain),
-      .flush_i          (flush),
-      .avail_i          (avail),
-      .rd_data_i        (rd_data),
-      .axi_rsp_i        (axi_rsp_i),
-      .trig_lost_i      (trig_lost),
-      .rd_en_o          (rd_en),
-      .commit_o         (commit),
-      .commit_len_o     (commit_len),
+      .arm_i            (arm_i),
+      .hit_i            (hit),
+      .inflight_i       (inflight),
+      .push_i           (push),
+      .push_rec_i       (rec_t'(push_rec)),
+      .push_capt_i      (push_capt),
+      .glb_cfg_i        (pend_glb),
+      .ts_o             (ts),
+      .ts_clear_o       (ts_clear),
+      .arm_start_o      (arm_start),
+      .capture_o        (capture),
+      .fire_o           (fire),
       .axi_req_o        (axi_req_o),
+      .axi_rsp_i        (axi_rsp_i),
+      .trig_o           (trig_o),
       .wr_ptr_o         (wr_ptr_o),
-      .bus_err_o        (wr_bus_err),
+      .ovf_o            (ovf_o),
+      .bus_err_o        (bus_err_o),
+      .busy_o           (busy_o),
       .wrap_o           (wrap_o),
-      .idle_o           (wr_idle),
+      .done_o           (done_o),
       .trig_addr_o      (trig_addr_o),
       .trig_addr_valid_o(trig_addr_valid_o)
   );
-
-  assign bus_err_o = wr_bus_err;
 
 `ifndef SYNTHESIS
   // The checks above are warnings in Verilator, which a build with -Wno-fatal
@@ -413,12 +311,8 @@ module odeon_spi
     else $fatal(1, "odeon_spi: record fields off the shared positions");
   end
 
-  `OT_ASSERT(a_rd_only_avail, rd_en |-> (avail != '0))
-  `OT_ASSERT(a_arm_while_idle, arm_start |-> wr_idle)
-  `OT_ASSERT(a_busy_while_bursts, !wr_idle |-> busy_o)
-  // Bus settings change only outside a transfer, and a trigger bit is set
-  // only on a word whose hit is part of a firing event.
-  `OT_ASSERT(a_change_outside_xfer, change |-> dec_idle)
+  // A trigger bit is set only on a word whose hit is part of a firing event,
+  // and trig_o rises only one clock after a hit.
   `OT_ASSERT(a_trigger_fires, (word_valid && word_trigger) |-> (hit && fire))
   `OT_ASSERT(a_trig_after_hit, ($past(rst_ni) && trig_o && !$past(trig_o)) |-> $past(hit))
 `endif

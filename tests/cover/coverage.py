@@ -2,7 +2,7 @@
 """make coverage: the test suite with Verilator coverage, merged and checked.
 
 Runs tests/run.py --coverage on every test whose build holds a unit of
-rtl/odeon_trig.f (the companion block's tests of the shared units too),
+rtl/uart/odeon_trig.f (the companion block's tests of the shared units too),
 merges every test's coverage.dat with verilator_coverage, writes an lcov
 file and prints line and branch figures of each unit of that list and in
 total. Each point is first summed over the builds
@@ -41,18 +41,19 @@ class Failure(Exception):
 
 
 def unit_files():
-    """rtl/ files of the design, from the file list; the package has no code."""
+    """rtl/ files of odeon_trig, from its file list; the packages have no code."""
+    flist = ROOT / "rtl" / "uart" / "odeon_trig.f"
     files = []
-    for line in (ROOT / "rtl" / "odeon_trig.f").read_text().splitlines():
+    for line in flist.read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith("+") and line != "ot_pkg.sv":
-            files.append(f"rtl/{line}")
+        if line and not line.startswith("+") and not line.endswith("_pkg.sv"):
+            files.append(str((flist.parent / line).resolve().relative_to(ROOT)))
     return files
 
 
 def coverage_jobs():
-    """The test jobs whose builds hold a unit of the design (the companion
-    block's tests build none of them and are left out)."""
+    """The test jobs whose builds hold a unit of odeon_trig (the companion
+    block's tests build the shared ones)."""
     units = {str(ROOT / unit) for unit in unit_files()}
     return [job for job in run.jobs([])
             if units & set(run.expand_sources(run.read_build(job[0])["sources"]))]

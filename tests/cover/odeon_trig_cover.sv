@@ -2,6 +2,7 @@
 // bound into odeon_trig in a coverage build.
 module odeon_trig_cover
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned ACC_W = AccWDefault
 ) (
@@ -14,7 +15,7 @@ module odeon_trig_cover
     input logic ring_filled,  // retained records plus one fill the memory ring
     input logic arm_start,
     input logic stored,
-    input rec_t push_rec,
+    input uart_rec_t push_rec,
     input logic [TsW-1:0] ts,
     input logic done_o,
     input logic wrap_o,
@@ -142,13 +143,16 @@ bind odeon_trig odeon_trig_cover #(
     .*,
     .adopt_some(adopt != '0),
     .pend_other((pend & ~adopt) != '0),
-    .ring_filled(glb_cfg.ring_size[AxiAddrW-1:3] != '0
-                 && 33'(held) + 33'd1 >= {4'd0, glb_cfg.ring_size[AxiAddrW-1:3]}),
+    .cap_state(u_capture_path.cap_state),
+    .stored(u_capture_path.stored),
+    .ring_filled(u_capture_path.glb_cfg.ring_size[AxiAddrW-1:3] != '0
+                 && 33'(u_capture_path.held) + 33'd1
+                    >= {4'd0, u_capture_path.glb_cfg.ring_size[AxiAddrW-1:3]}),
     .w_beat(axi_req_o.w_valid && axi_rsp_i.w_ready),
-    .ring_beats(glb_cfg.ring_size[AxiAddrW-1:3]),
-    .post_count(glb_cfg.post_count),
-    .counting(u_capture_ctrl.draining && u_capture_ctrl.trig_seen_q && !u_capture_ctrl.stop_q
-              && glb_cfg.post_count != '0),
-    .ring_drop(u_rec_ring.drop),
-    .ring_lost(u_rec_ring.wr_rec.lost)
+    .ring_beats(u_capture_path.glb_cfg.ring_size[AxiAddrW-1:3]),
+    .post_count(u_capture_path.glb_cfg.post_count),
+    .counting(u_capture_path.u_capture_ctrl.draining && u_capture_path.u_capture_ctrl.trig_seen_q
+              && !u_capture_path.u_capture_ctrl.stop_q && u_capture_path.glb_cfg.post_count != '0),
+    .ring_drop(u_capture_path.u_rec_ring.drop),
+    .ring_lost(u_capture_path.u_rec_ring.wr_rec.lost)
 );

@@ -2,6 +2,7 @@
 // bound into every ot_trig_match of a coverage build.
 module ot_trig_match_cover
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 (
     input logic                    clk_i,
     input logic                    rst_ni,

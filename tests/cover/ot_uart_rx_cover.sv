@@ -2,6 +2,7 @@
 // into every ot_uart_rx of a coverage build (tests/run.py --coverage).
 module ot_uart_rx_cover
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned OVERSAMPLE = 16
 ) (

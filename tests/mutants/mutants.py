@@ -2,7 +2,8 @@
 """Mutation testing: deliberate one-line RTL faults, each run against its test
 on a copy of the repository.
 
-draw: lists the candidate lines of rtl/*.sv (synthesizable code: always
+draw: lists the candidate lines of odeon_trig's units, rtl/common/*.sv and
+rtl/uart/*.sv (synthesizable code: always
 blocks and assign statements, outside the assertion sections), splits them
 into control lines (a boolean or compare operator to flip) and data lines (an
 arithmetic operator or constant to change), shuffles each list with
@@ -69,7 +70,8 @@ DATA_OPS = [(r"\+ 1'b1", "- 1'b1"), (r" \+ ", " - "), (r" - ", " + "), (r" \^ ",
 
 
 def rtl_files():
-    return sorted(p for p in (ROOT / "rtl").glob("*.sv") if p.name != "ot_pkg.sv")
+    return sorted(p for folder in ("common", "uart") for p in (ROOT / "rtl" / folder).glob("*.sv")
+                  if not p.name.endswith("_pkg.sv"))
 
 
 def code_lines(path):
@@ -167,8 +169,8 @@ the repository and runs the named test there; `make mutants-draw` draws the
 lines again from the seed below on the RTL as it stands and rewrites this
 table (results are cleared; run `make mutants` again).
 
-Draw: candidate lines are the synthesizable lines of `rtl/*.sv` except the
-package (inside `always` blocks and `assign` statements, outside the
+Draw: candidate lines are the synthesizable lines of `rtl/common/*.sv` and
+`rtl/uart/*.sv` except the packages (inside `always` blocks and `assign` statements, outside the
 assertion sections and the reset branches, no loop headers: reset values are
 the reset tests' and the netlist X check's). A line with a boolean or
 compare operator is a *control* line (its first such operator is flipped);
@@ -316,12 +318,12 @@ def prove_equivalent(row):
     unit = pathlib.Path(row["file"]).stem
     conf = work / "eqy.eqy"
     conf.write_text(f"""[gold]
-read_slang -DSYNTHESIS -F {ROOT / 'rtl' / 'odeon_trig.f'} --top {unit}
+read_slang -DSYNTHESIS -F {ROOT / 'rtl' / 'uart' / 'odeon_trig.f'} --top {unit}
 prep -flatten -top {unit}
 memory_map
 
 [gate]
-read_slang -DSYNTHESIS -F {work / 'repo' / 'rtl' / 'odeon_trig.f'} --top {unit}
+read_slang -DSYNTHESIS -F {work / 'repo' / 'rtl' / 'uart' / 'odeon_trig.f'} --top {unit}
 prep -flatten -top {unit}
 memory_map
 

@@ -84,7 +84,7 @@ def main():
     models = cell_models()
     print(f"netlist: {netlist}")
     # A netlist older than the RTL may not be this revision's.
-    newer = [p.name for p in sorted((ROOT / "rtl").glob("*.sv*"))
+    newer = [p.name for p in sorted((ROOT / "rtl").glob("*/*.sv*"))
              if p.stat().st_mtime > pathlib.Path(netlist).stat().st_mtime]
     if newer:
         print(f"netlist: warning: older than {', '.join(newer)}: it may not be this RTL's")

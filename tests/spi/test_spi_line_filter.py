@@ -5,7 +5,7 @@ output is compared in every cycle.
 """
 BUILD = {
     "toplevel": "os_line_filter",
-    "sources": ["rtl/ot_pkg.sv", "rtl/spi/os_pkg.sv", "rtl/spi/os_line_filter.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/spi/os_pkg.sv", "rtl/spi/os_line_filter.sv"],
     "timeout_s": 300,
 }
 

@@ -19,7 +19,7 @@ module tb_odeon_trig #(
     parameter logic [3:0] AW_ID = 4'd0,
     parameter logic [3:0] AW_CACHE = 4'b0011,
     parameter logic [2:0] AW_PROT = 3'b000,
-    parameter int unsigned CfgW = N_CH * $bits(ot_pkg::ch_cfg_t) + $bits(ot_pkg::glb_cfg_t)
+    parameter int unsigned CfgW = N_CH * $bits(ot_uart_pkg::ch_cfg_t) + $bits(ot_pkg::glb_cfg_t)
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -87,8 +87,8 @@ module tb_odeon_trig #(
 );
 
   typedef struct packed {
-    ot_pkg::ch_cfg_t [N_CH-1:0] ch;
-    ot_pkg::glb_cfg_t           glb;
+    ot_uart_pkg::ch_cfg_t [N_CH-1:0] ch;
+    ot_pkg::glb_cfg_t                glb;
   } nch_cfg_t;
 
   nch_cfg_t               cfg;
@@ -156,12 +156,12 @@ module tb_odeon_trig #(
 
   // The controller's two inputs that follow the memory's pace (spec 7.2):
   // a test may feed them to the controller model instead of predicting them.
-  assign obs_wr_idle_o    = u_dut.wr_idle;
-  assign obs_ring_empty_o = u_dut.ring_empty;
+  assign obs_wr_idle_o    = u_dut.u_capture_path.wr_idle;
+  assign obs_ring_empty_o = u_dut.u_capture_path.ring_empty;
   // The writer's commits free buffer entries at the memory's pace: a test that
   // predicts full-buffer drops feeds them to the buffer model.
-  assign obs_commit_o     = u_dut.commit;
-  assign obs_commit_len_o = 8'(u_dut.commit_len);
+  assign obs_commit_o     = u_dut.u_capture_path.commit;
+  assign obs_commit_len_o = 8'(u_dut.u_capture_path.commit_len);
 
   // The timestamp-wrap test deposits the controller's counter: the counter's
   // own step assertion cannot hold across the deposit, so the controller's
@@ -170,8 +170,8 @@ module tb_odeon_trig #(
   // $asserton: every assertion of the design is off in that window, not the
   // controller's alone, so the window is kept to the few cycles around the
   // deposit.
-  always @(posedge ts_deposit_i) $assertoff(0, u_dut.u_capture_ctrl);
-  always @(negedge ts_deposit_i) $asserton(0, u_dut.u_capture_ctrl);
+  always @(posedge ts_deposit_i) $assertoff(0, u_dut.u_capture_path.u_capture_ctrl);
+  always @(negedge ts_deposit_i) $asserton(0, u_dut.u_capture_path.u_capture_ctrl);
 
   axi_write_checker #(
       .BURST_LEN      (BURST_LEN),

@@ -6,7 +6,7 @@ still matches the models. A second phase applies twice within one frame
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 600,
 }
 

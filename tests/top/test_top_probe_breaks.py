@@ -5,7 +5,7 @@ against the models; one record per break, none from a disabled channel.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 900,
 }
 

@@ -5,7 +5,7 @@ the halt, while issued bursts still finish, is kept. Each ends in a clean captur
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 300,
 }
 

@@ -4,7 +4,7 @@ run, memory, bursts and trig_o against the models.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 900,
     "variants": [
         {"name": "nch1", "parameters": {"N_CH": 1}},

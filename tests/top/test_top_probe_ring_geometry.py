@@ -5,7 +5,7 @@ PRE_DEPTH; bursts, memory and wr_ptr_o against spec 8 and the models.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 300,
     "variants": [
         {"name": "default"},

@@ -6,7 +6,7 @@ every record of the channels without glitches, errors included.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "os8_small", "parameters": {"OVERSAMPLE": 8, "PRE_DEPTH": 16, "BURST_LEN": 4,

@@ -8,7 +8,7 @@ above 24 carry the rate) and the models run at the same ACC_W.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "variants": [{"name": "default"},
                  {"name": "acc_w32", "parameters": {"ACC_W": 32}},
                  {"name": "acc_w16", "parameters": {"ACC_W": 16}}],

@@ -5,7 +5,7 @@ and spacing.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "variants": [
         {"name": "sender_minus2", "parameters": {"OVERSAMPLE": 16}},
         {"name": "sender_plus2", "parameters": {"OVERSAMPLE": 16}},

@@ -5,7 +5,7 @@ retract a pattern trigger. Logs "T1 latency: <n> clocks".
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 600,
 }
 

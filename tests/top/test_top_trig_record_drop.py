@@ -13,7 +13,7 @@ own. Memory, done_o and trig_o against the models, on a fixed seed.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "parameters": {"PRE_DEPTH": 1, "BURST_LEN": 1},
     "timeout_s": 900,
 }

@@ -7,7 +7,7 @@ wraps between two of its records.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
-    "sources": ["rtl/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
     "timeout_s": 900,
 }
 
@@ -53,12 +53,12 @@ async def test_ts_wrap(dut):
     dut.ts_deposit_i.value = 1
     await FallingEdge(dut.clk_i)
     deposit = TS_TOP - WRAP_AFTER
-    dut.u_dut.u_capture_ctrl.ts_q.value = deposit
+    dut.u_dut.u_capture_path.u_capture_ctrl.ts_q.value = deposit
     bench.ts_deposits.append((bench.cycle_now(), deposit))
     await ClockCycles(dut.clk_i, 2)
     await FallingEdge(dut.clk_i)
     dut.ts_deposit_i.value = 0
-    assert int(dut.u_dut.u_capture_ctrl.ts_q.value) == deposit + 2, "the deposit did not hold"
+    assert int(dut.u_dut.u_capture_path.u_capture_ctrl.ts_q.value) == deposit + 2, "the deposit did not hold"
     filler = [v for v in range(256) if v != TRIGGER_BYTE]
     tasks = [cocotb.start_soon(bench.send(c, [(rng.choice(filler) & ((1 << FORMATS[c].data_bits) - 1),
                                                "ok") for _ in range(3)]))

@@ -8,6 +8,7 @@
 // controller's capture and fire signals.
 module tb_ot_channel
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned OVERSAMPLE = OversampleDefault,
     parameter int unsigned ACC_W = AccWDefault

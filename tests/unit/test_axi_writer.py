@@ -7,7 +7,7 @@ for ready stalls and a B-channel hook that injects SLVERR and DECERR.
 """
 BUILD = {
     "toplevel": "tb_axi_writer",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_axi_writer.sv", "tests/unit/tb_axi_writer.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/common/ot_axi_writer.sv", "tests/unit/tb_axi_writer.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "bl5_mo1", "parameters": {"BURST_LEN": 5, "MAX_OUTSTANDING": 1}},

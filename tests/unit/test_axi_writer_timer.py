@@ -5,7 +5,7 @@ out at once. Same bench and per-cycle checks as test_axi_writer.
 """
 BUILD = {
     "toplevel": "tb_axi_writer",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_axi_writer.sv", "tests/unit/tb_axi_writer.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/common/ot_axi_writer.sv", "tests/unit/tb_axi_writer.sv"],
     "timeout_s": 900,
 }
 

@@ -5,7 +5,7 @@ arm request it drops, busy_o, latched configuration, the trigger record
 dropped for a full buffer (trig_lost_o), reset in operation, random."""
 BUILD = {
     "toplevel": "ot_capture_ctrl",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_capture_ctrl.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/common/ot_capture_ctrl.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "n1", "parameters": {"N_CH": 1}},

@@ -5,7 +5,7 @@ latest-apply-wins rule of spec section 2.3, cycle by cycle against a model.
 """
 BUILD = {
     "toplevel": "ot_cfg_shadow",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_cfg_shadow.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_cfg_shadow.sv"],
     "timeout_s": 240,
 }
 

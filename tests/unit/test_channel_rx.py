@@ -5,9 +5,9 @@ the bytes sent. Each test's docstring names its cover points.
 """
 BUILD = {
     "toplevel": "tb_ot_channel",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_sync_2ff.sv", "rtl/ot_tick_gen.sv",
-                "rtl/ot_glitch_filter.sv", "rtl/ot_uart_rx.sv", "rtl/ot_trig_match.sv",
-                "rtl/ot_channel.sv", "tests/unit/tb_ot_channel.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/common/ot_sync_2ff.sv", "rtl/uart/ot_tick_gen.sv",
+                "rtl/uart/ot_glitch_filter.sv", "rtl/uart/ot_uart_rx.sv", "rtl/uart/ot_trig_match.sv",
+                "rtl/uart/ot_channel.sv", "tests/unit/tb_ot_channel.sv"],
     "variants": [
         {"name": "os16", "parameters": {"OVERSAMPLE": 16}},
         {"name": "os8", "parameters": {"OVERSAMPLE": 8}},

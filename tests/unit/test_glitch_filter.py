@@ -6,7 +6,7 @@ cp_filter_two_sample_pulse, cp_filter_three_sample_pulse.
 """
 BUILD = {
     "toplevel": "ot_glitch_filter",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_glitch_filter.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_glitch_filter.sv"],
     "timeout_s": 180,
 }
 

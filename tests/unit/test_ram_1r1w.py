@@ -3,7 +3,7 @@ read, registered read held while rd_en_i is low, read-during-write of the same
 address returning the old entry, random traffic."""
 BUILD = {
     "toplevel": "ot_ram_1r1w",
-    "sources": ["rtl/ot_ram_1r1w.sv"],
+    "sources": ["rtl/common/ot_ram_1r1w.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "d16_w9", "parameters": {"DEPTH": 16, "WIDTH": 9}},

@@ -4,7 +4,7 @@ timestamp correction, push one cycle after the grant, push_capt with the push
 (and never in the record), random traffic."""
 BUILD = {
     "toplevel": "ot_rec_pack",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_rec_pack.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_rec_pack.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "n1", "parameters": {"N_CH": 1}},

@@ -4,7 +4,7 @@ registered read, commit, clear, the FLUSH rule for captured frames, the
 stored/stored_trig/dropped_trig flags, reset in operation, random traffic."""
 BUILD = {
     "toplevel": "ot_rec_ring",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_ram_1r1w.sv", "rtl/ot_rec_ring.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/common/ot_ram_1r1w.sv", "rtl/common/ot_rec_ring.sv"],
     "variants": [
         {"name": "default", "parameters": {}},
         {"name": "pd4", "parameters": {"PRE_DEPTH": 4}},

@@ -2,7 +2,7 @@
 reset value, two-cycle latency, random input stream, reset in operation."""
 BUILD = {
     "toplevel": "ot_sync_2ff",
-    "sources": ["rtl/ot_sync_2ff.sv"],
+    "sources": ["rtl/common/ot_sync_2ff.sv"],
     "variants": [
         {"name": "w1_default", "parameters": {"WIDTH": 1}},
         {"name": "w1_rv0", "parameters": {"WIDTH": 1, "RESET_VALUE": 0}},

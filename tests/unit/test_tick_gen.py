@@ -6,7 +6,7 @@ clock. Cover points: cp_tick_drift, cp_tick_drift_acc_w, cp_tick_consecutive.
 """
 BUILD = {
     "toplevel": "ot_tick_gen",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_tick_gen.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_tick_gen.sv"],
     "parameters": {"ACC_W": 24},
     "variants": [{"name": "default"},
                  {"name": "acc_w16", "parameters": {"ACC_W": 16}},

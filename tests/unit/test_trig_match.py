@@ -5,7 +5,7 @@ cycle's hit_o is checked against the trigger model (spec section 5.1).
 """
 BUILD = {
     "toplevel": "ot_trig_match",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_trig_match.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_trig_match.sv"],
     "timeout_s": 300,
 }
 

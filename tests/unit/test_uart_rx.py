@@ -6,7 +6,7 @@ names its cover points.
 """
 BUILD = {
     "toplevel": "ot_uart_rx",
-    "sources": ["rtl/ot_pkg.sv", "rtl/ot_uart_rx.sv"],
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/uart/ot_uart_rx.sv"],
     "variants": [
         {"name": "os16", "parameters": {"OVERSAMPLE": 16}},
         {"name": "os8", "parameters": {"OVERSAMPLE": 8}},

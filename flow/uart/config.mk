@@ -1,14 +1,16 @@
 # OpenROAD-flow-scripts settings for odeon_trig on sky130hd (make pnr).
 FLOW_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
-RTL_DIR  := $(abspath $(FLOW_DIR)/../rtl)
+RTL_DIR  := $(abspath $(FLOW_DIR)/../../rtl)
+BLOCK_DIR := $(RTL_DIR)/uart
 
 export DESIGN_NAME     = odeon_trig
 export DESIGN_NICKNAME = odeon_trig
 export PLATFORM        = sky130hd
 
-# The slang front end reads the files in the file list's order.
-export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell sed -e 's://.*::' -e '/^+/d' $(RTL_DIR)/odeon_trig.f))
-export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
+# The slang front end reads the files in the file list's order; the list
+# names the shared units relative to its own folder.
+export VERILOG_FILES = $(abspath $(addprefix $(BLOCK_DIR)/,$(shell sed -e 's://.*::' -e '/^+/d' $(BLOCK_DIR)/odeon_trig.f)))
+export VERILOG_INCLUDE_DIRS = $(RTL_DIR)/common
 export VERILOG_DEFINES = -DSYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 # Without -noabc the adders become ripple chains too slow for the slow corner.

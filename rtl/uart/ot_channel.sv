@@ -6,6 +6,7 @@
 
 module ot_channel
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned OVERSAMPLE = OversampleDefault,
     parameter int unsigned ACC_W = AccWDefault

@@ -1,33 +1,38 @@
-// odeon-trig top: N_CH UART receive and trigger channels, the configuration
-// shadow, record packer, capture buffer, capture controller and AXI4 burst
-// writer. Wiring and elaboration-time parameter checks only.
+// Capture path shared by every block: the capture buffer, the capture
+// controller and the AXI4 burst writer, wired to each other. A block's front
+// end hands it hits and 64-bit records. Wiring and parameter checks only.
 `include "ot_assert.svh"
 
-module odeon_trig
+module ot_capture_path
   import ot_pkg::*;
 #(
-    parameter int unsigned N_CH = NChDefault,
-    parameter int unsigned OVERSAMPLE = OversampleDefault,
-    parameter int unsigned ACC_W = AccWDefault,
+    parameter int unsigned N_HIT = NHitDefault,
     parameter int unsigned PRE_DEPTH = PreDepthDefault,
     parameter int unsigned BURST_LEN = BurstLenDefault,
     parameter int unsigned MAX_OUTSTANDING = MaxOutstandingDefault,
     parameter logic [AxiIdW-1:0] AW_ID = AwIdDefault,
     parameter logic [3:0] AW_CACHE = AwCacheDefault,
     parameter logic [2:0] AW_PROT = AwProtDefault,
-    parameter type cfg_t = ot_pkg::cfg_t,
     parameter type axi_req_t = ot_pkg::axi_req_t,
     parameter type axi_rsp_t = ot_pkg::axi_rsp_t
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
-    input  logic     [    N_CH-1:0] rx_i,
-    input  cfg_t                    cfg_i,
-    input  logic                    cfg_apply_i,
     input  logic                    arm_i,
-    output logic                    trig_o,
+    input  logic     [   N_HIT-1:0] hit_i,
+    input  logic     [   N_HIT-1:0] inflight_i,
+    input  logic                    push_i,
+    input  rec_t                    push_rec_i,
+    input  logic                    push_capt_i,
+    input  glb_cfg_t                glb_cfg_i,
+    output logic     [     TsW-1:0] ts_o,
+    output logic                    ts_clear_o,
+    output logic                    arm_start_o,
+    output logic                    capture_o,
+    output logic                    fire_o,
     output axi_req_t                axi_req_o,
     input  axi_rsp_t                axi_rsp_i,
+    output logic                    trig_o,
     output logic     [AxiAddrW-1:0] wr_ptr_o,
     output logic                    ovf_o,
     output logic                    bus_err_o,
@@ -44,74 +49,40 @@ module odeon_trig
   localparam int unsigned ArrayBitsMax = 4096;
 
   // --------------------------------------------------- elaboration checks
-  localparam bit OversampleLegal = (OVERSAMPLE == 8) || (OVERSAMPLE == 16);
-  localparam bit NChLegal = (N_CH >= 1) && (N_CH <= 8);
+  localparam bit NHitLegal = N_HIT >= 1;
   localparam bit PreDepthLegal = (PRE_DEPTH >= 1) && (2 * PRE_DEPTH * RecW <= ArrayBitsMax)
                                  && ((PRE_DEPTH & (PRE_DEPTH - 1)) == 0);
   localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= PRE_DEPTH)
                                  && (BURST_LEN <= AxiMaxBurstLen);
   localparam bit OutstandingLegal = (MAX_OUTSTANDING >= 1) && (MAX_OUTSTANDING <= 2);
-  localparam bit AccWLegal = (ACC_W >= AccWMin) && (ACC_W <= AccWMax) && ($bits(
-      cfg_i.ch[0].baud_inc
-  ) == AccWMax);
-  localparam bit CfgChLegal = $size(cfg_i.ch) == N_CH;
-  localparam bit ParamsLegal = OversampleLegal && NChLegal && PreDepthLegal && BurstLenLegal
-                               && OutstandingLegal && AccWLegal && CfgChLegal;
+  localparam bit ParamsLegal = NHitLegal && PreDepthLegal && BurstLenLegal && OutstandingLegal;
 
-  if (!OversampleLegal) begin : g_bad_oversample
-    $fatal(1, "odeon_trig: OVERSAMPLE must be 8 or 16");
-  end
-  if (!NChLegal) begin : g_bad_n_ch
-    $fatal(1, "odeon_trig: N_CH must be 1..8");
+  if (!NHitLegal) begin : g_bad_n_hit
+    $fatal(1, "ot_capture_path: N_HIT must be at least 1");
   end
   if (!PreDepthLegal) begin : g_bad_pre_depth
-    $fatal(1, "odeon_trig: PRE_DEPTH must be a power of two, 1..32");
+    $fatal(1, "ot_capture_path: PRE_DEPTH must be a power of two, 1..32");
   end
   if (!BurstLenLegal) begin : g_bad_burst_len
-    $fatal(1, "odeon_trig: BURST_LEN must be 1..PRE_DEPTH and at most 256");
+    $fatal(1, "ot_capture_path: BURST_LEN must be 1..PRE_DEPTH and at most 256");
   end
   if (!OutstandingLegal) begin : g_bad_outstanding
-    $fatal(1, "odeon_trig: MAX_OUTSTANDING must be 1..2");
-  end
-  if (!AccWLegal) begin : g_bad_acc_w
-    $fatal(1, "odeon_trig: ACC_W must be 16..32 and cfg_t's baud_inc 32 bits wide");
-  end
-  if (!CfgChLegal) begin : g_bad_cfg_ch
-    $fatal(1, "odeon_trig: cfg_t must hold N_CH channel configurations");
+    $fatal(1, "ot_capture_path: MAX_OUTSTANDING must be 1..2");
   end
 
   // ------------------------------------------------------------- signals
-  cfg_t                      pend_cfg;
-  logic       [    N_CH-1:0] pend;
-  logic       [    N_CH-1:0] adopt;
-
-  logic       [    N_CH-1:0] hit;
-  logic       [    N_CH-1:0] inflight;
-  logic       [    N_CH-1:0] frame_valid;
-  logic       [    N_CH-1:0] frame_ready;
-  frame_t     [    N_CH-1:0] frame;
-
-  logic                      push;
-  rec_t                      push_rec;
-  logic                      push_capt;
-  logic                      stored;
-  logic                      stored_trig;
-  logic                      dropped_trig;
-  logic                      trig_lost;
-
-  logic       [     TsW-1:0] ts;
   cap_state_e                cap_state;
-  logic                      arm_start;
-  logic                      ts_clear;
   glb_cfg_t                  glb_cfg;
   logic                      store;
   logic                      pretrig;
   logic                      drain;
   logic                      flush;
-  logic                      capture;
-  logic                      fire;
   logic                      flush_capt;
   logic       [AxiAddrW-1:0] ring_base;
+  logic                      trig_lost;
+  logic                      stored;
+  logic                      stored_trig;
+  logic                      dropped_trig;
 
   logic       [   PTR_W-1:0] avail;
   logic       [   PTR_W-1:0] held;
@@ -131,73 +102,22 @@ module odeon_trig
   assign unused_status = ^{cap_state, held, glb_cfg.ring_base, glb_cfg.trig_mode,
                            glb_cfg.post_count, glb_cfg.trig_count};
 
-  // ------------------------------------------------------- configuration
-  ot_cfg_shadow #(
-      .N_CH (N_CH),
-      .cfg_t(cfg_t)
-  ) u_cfg_shadow (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .cfg_i     (cfg_i),
-      .apply_i   (cfg_apply_i),
-      .adopt_i   (adopt),
-      .pend_o    (pend),
-      .pend_cfg_o(pend_cfg)
-  );
-
-  // ------------------------------------------------------------ channels
-  for (genvar ch = 0; ch < N_CH; ch++) begin : g_ch
-    ot_channel #(
-        .OVERSAMPLE(OVERSAMPLE),
-        .ACC_W     (ACC_W)
-    ) u_channel (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .rx_i         (rx_i[ch]),
-        .pend_cfg_i   (pend_cfg.ch[ch]),
-        .pend_i       (pend[ch]),
-        .ts_i         (ts),
-        .ts_clear_i   (ts_clear),
-        .capture_i    (capture),
-        .fire_i       (fire),
-        .frame_ready_i(frame_ready[ch]),
-        .adopt_o      (adopt[ch]),
-        .hit_o        (hit[ch]),
-        .inflight_o   (inflight[ch]),
-        .frame_valid_o(frame_valid[ch]),
-        .frame_o      (frame[ch])
-    );
-  end
-
-  // ------------------------------------------------------ records, buffer
-  ot_rec_pack #(
-      .N_CH(N_CH)
-  ) u_rec_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .frame_valid_i(frame_valid),
-      .frame_i      (frame),
-      .frame_ready_o(frame_ready),
-      .push_o       (push),
-      .push_rec_o   (push_rec),
-      .push_capt_o  (push_capt)
-  );
-
+  // -------------------------------------------------------------- buffer
   ot_rec_ring #(
       .PRE_DEPTH(PRE_DEPTH)
   ) u_rec_ring (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .clear_i       (arm_start),
+      .clear_i       (arm_start_o),
       .store_i       (store),
       .pretrig_i     (pretrig),
       .pre_depth_i   (glb_cfg.pre_depth),
-      .push_i        (push),
-      .push_rec_i    (push_rec),
+      .push_i        (push_i),
+      .push_rec_i    (push_rec_i),
       .rd_en_i       (rd_en),
       .commit_i      (commit),
       .commit_len_i  (commit_len),
-      .push_capt_i   (push_capt),
+      .push_capt_i   (push_capt_i),
       .flush_capt_i  (flush_capt),
       .avail_o       (avail),
       .held_o        (held),
@@ -211,34 +131,34 @@ module odeon_trig
 
   // ---------------------------------------------------------- controller
   ot_capture_ctrl #(
-      .N_CH(N_CH)
+      .N_CH(N_HIT)
   ) u_capture_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .arm_i         (arm_i),
-      .hit_i         (hit),
-      .glb_cfg_i     (pend_cfg.glb),
+      .hit_i         (hit_i),
+      .glb_cfg_i     (glb_cfg_i),
       .wr_idle_i     (wr_idle),
       .ring_empty_i  (ring_empty),
       .bus_err_i     (wr_bus_err),
-      .inflight_i    (inflight),
-      .push_capt_i   (push_capt),
+      .inflight_i    (inflight_i),
+      .push_capt_i   (push_capt_i),
       .stored_i      (stored),
       .stored_trig_i (stored_trig),
       .dropped_trig_i(dropped_trig),
-      .ts_o          (ts),
+      .ts_o          (ts_o),
       .trig_o        (trig_o),
       .state_o       (cap_state),
-      .arm_start_o   (arm_start),
-      .ts_clear_o    (ts_clear),
+      .arm_start_o   (arm_start_o),
+      .ts_clear_o    (ts_clear_o),
       .glb_cfg_o     (glb_cfg),
       .store_o       (store),
       .pretrig_o     (pretrig),
       .drain_o       (drain),
       .flush_o       (flush),
       .busy_o        (busy_o),
-      .capture_o     (capture),
-      .fire_o        (fire),
+      .capture_o     (capture_o),
+      .fire_o        (fire_o),
       .flush_capt_o  (flush_capt),
       .done_o        (done_o),
       .ring_base_o   (ring_base),
@@ -258,7 +178,7 @@ module odeon_trig
   ) u_axi_writer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (arm_start),
+      .start_i          (arm_start_o),
       .ring_base_i      (ring_base),
       .ring_size_i      (glb_cfg.ring_size),
       .flush_timeout_i  (glb_cfg.flush_timeout),
@@ -287,19 +207,24 @@ module odeon_trig
   // passes; this stops such a simulation at time 0.
   initial begin
     assert (ParamsLegal)
-    else $fatal(1, "odeon_trig: illegal parameter set");
+    else $fatal(1, "ot_capture_path: illegal parameter set");
   end
 
-  // Cross-unit invariants: the writer only reads what the buffer holds for
-  // it, and only a restart while idle clears the buffer.
-  `OT_ASSERT(a_rd_only_avail, rd_en |-> (avail != '0))
-  `OT_ASSERT(a_arm_while_idle, arm_start |-> wr_idle)
+  // The controller and the writer each pick the trigger record as the first
+  // flagged record after the trigger; a flagged record written before it
+  // would be the writer's trigger address but not the controller's count
+  // start. The front end flags a record only for a firing event, which ends
+  // PRETRIG before that record can be pushed.
+  `OT_ASSERT(a_no_trig_record_pretrig, stored_trig |-> !pretrig)
+  // The writer drains only after the trigger, and the flush of captured
+  // frames after a disarm only in FLUSH.
   `OT_ASSERT(a_no_drain_pretrig, drain |-> !pretrig)
-  `OT_ASSERT(a_busy_while_bursts, !wr_idle |-> busy_o)
-  // Capture end across units: nothing is written into the buffer once the
-  // capture is done; the capture-only controls stay in their states.
-  `OT_ASSERT(a_nothing_stored_when_done, done_o |-> !stored)
   `OT_ASSERT(a_flush_capt_only_flush, !flush_capt || flush)
+  // A burst in flight keeps the block busy, so an integrator who waits for
+  // busy_o low never cuts a burst.
+  `OT_ASSERT(a_busy_while_bursts, !wr_idle |-> busy_o)
+  // Nothing is written into the buffer once the capture is done.
+  `OT_ASSERT(a_nothing_stored_when_done, done_o |-> !stored)
 `endif
 
 endmodule

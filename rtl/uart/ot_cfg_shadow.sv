@@ -3,8 +3,8 @@
 `include "ot_assert.svh"
 
 module ot_cfg_shadow #(
-    parameter int unsigned N_CH = ot_pkg::NChDefault,
-    parameter type cfg_t = ot_pkg::cfg_t
+    parameter int unsigned N_CH = ot_uart_pkg::NChDefault,
+    parameter type cfg_t = ot_uart_pkg::cfg_t
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -15,7 +15,10 @@ module ot_cfg_shadow #(
     output cfg_t            pend_cfg_o
 );
 
-  localparam cfg_t CfgReset = '{ch: '{default: ot_pkg::ChCfgReset}, glb: ot_pkg::GlbCfgReset};
+  localparam cfg_t CfgReset = '{
+      ch: '{default: ot_uart_pkg::ChCfgReset},
+      glb: ot_pkg::GlbCfgReset
+  };
 
   cfg_t            pend_cfg_q;
   logic [N_CH-1:0] pend_q;
@@ -44,7 +47,7 @@ module ot_cfg_shadow #(
 
 `ifndef SYNTHESIS
   initial begin
-    assert ($bits(cfg_t) == N_CH * $bits(ot_pkg::ch_cfg_t) + $bits(ot_pkg::glb_cfg_t))
+    assert ($bits(cfg_t) == N_CH * $bits(ot_uart_pkg::ch_cfg_t) + $bits(ot_pkg::glb_cfg_t))
     else $fatal(1, "ot_cfg_shadow: cfg_t must hold N_CH channel parts and one global part");
   end
 

@@ -5,17 +5,18 @@
 
 module ot_rec_pack
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned N_CH = NChDefault
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic   [N_CH-1:0] frame_valid_i,
-    input  frame_t [N_CH-1:0] frame_i,
-    output logic   [N_CH-1:0] frame_ready_o,
-    output logic              push_o,
-    output rec_t              push_rec_o,
-    output logic              push_capt_o
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic      [N_CH-1:0] frame_valid_i,
+    input  frame_t    [N_CH-1:0] frame_i,
+    output logic      [N_CH-1:0] frame_ready_o,
+    output logic                 push_o,
+    output uart_rec_t            push_rec_o,
+    output logic                 push_capt_o
 );
 
   // A one-channel build still needs a one-bit index.
@@ -25,21 +26,21 @@ module ot_rec_pack
 
   // Channel with the highest priority in this cycle: the one after the last
   // granted channel, so that every requester waits at most N_CH-1 cycles.
-  logic   [IdxW-1:0] prio_q;
-  logic   [IdxW-1:0] prio_d;
+  logic      [IdxW-1:0] prio_q;
+  logic      [IdxW-1:0] prio_d;
 
-  logic   [N_CH-1:0] grant;
-  logic   [IdxW-1:0] grant_idx;
-  logic              grant_any;
-  frame_t            grant_frame;
-  rec_t              rec_d;
+  logic      [N_CH-1:0] grant;
+  logic      [IdxW-1:0] grant_idx;
+  logic                 grant_any;
+  frame_t               grant_frame;
+  uart_rec_t            rec_d;
 
-  logic              push_q;
-  rec_t              rec_q;
+  logic                 push_q;
+  uart_rec_t            rec_q;
   // The frame's capture bit travels beside the record, not in it: the buffer
   // takes such a record in a flush after a disarm, and until it is pushed the
   // controller must count it as in flight.
-  logic              capt_q;
+  logic                 capt_q;
 
   // ------------------------------------------------------------ arbiter
   // Scan from the priority channel upwards, wrapping once; the first

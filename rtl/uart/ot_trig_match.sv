@@ -5,6 +5,7 @@
 
 module ot_trig_match
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 (
     input  logic                clk_i,
     input  logic                rst_ni,

@@ -7,6 +7,7 @@
 
 module ot_uart_rx
   import ot_pkg::*;
+  import ot_uart_pkg::*;
 #(
     parameter int unsigned OVERSAMPLE = 16
 ) (

@@ -6,7 +6,7 @@
 module ot_capture_ctrl
   import ot_pkg::*;
 #(
-    parameter int unsigned N_CH = NChDefault
+    parameter int unsigned N_CH = NHitDefault
 ) (
     input  logic                      clk_i,
     input  logic                      rst_ni,

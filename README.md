@@ -13,14 +13,17 @@ A companion block, **odeon-spi** (top `odeon_spi`, spec `doc/odeon_spi.rst`),
 decodes and triggers on one SPI bus and writes its records through the same
 capture buffer, controller and AXI4 writer. It has its own file list
 (`rtl/spi/odeon_spi.f`), tests (`tests/spi/`) and flow settings
-(`flow/spi/`); `make lint elab test` cover it.
+(`flow/spi/`); `make lint elab test` cover it. The units both blocks share
+are in `rtl/common/`, each block's own in `rtl/uart/` and `rtl/spi/`.
 
 ## Layout
 
 | path | what |
 |---|---|
-| `rtl/` | one module per file; `odeon_trig.f` is the file list in compile order; `ot_pkg.sv` holds the types; `ot_assert.svh` the assertion macro; `lint.vlt` the Verilator waiver with its reason |
-| `rtl/spi/` | the SPI block's own units (`os_` prefix), its package and file list |
+| `rtl/common/` | the shared, protocol-neutral units: synchronizer and RAM wrappers, capture buffer, capture controller, AXI4 writer; `ot_pkg.sv` their types (global configuration, the record's common fields, AXI structs); `ot_assert.svh` the assertion macro |
+| `rtl/uart/` | odeon_trig's own units, its package `ot_uart_pkg.sv` and its file list `odeon_trig.f` (compile order, shared units first) |
+| `rtl/spi/` | odeon_spi's own units (`os_` prefix), its package `os_pkg.sv` and its file list `odeon_spi.f` |
+| `rtl/lint.vlt` | the Verilator waiver, with its reason |
 | `tests/run.py` | builds and runs every cocotb test on Verilator, in parallel, on fixed seeds |
 | `tests/unit/` | unit tests, one file per unit, and thin harnesses |
 | `tests/top/` | top-level testbench: harness, bench, tests |
@@ -32,7 +35,7 @@ capture buffer, controller and AXI4 writer. It has its own file list
 | `tests/mutants/` | the deliberate-fault table and its runner (`make mutants`) |
 | `formal/` | SymbiYosys wrappers and tasks (`make formal`) |
 | `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed so far) |
-| `flow/` | elaboration check (`elab.tcl`), OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`); `flow/spi/` the SPI block's |
+| `flow/` | elaboration check (`elab.tcl`); each block's OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`) in `flow/uart/` and `flow/spi/` |
 | `doc/spec.rst`, `doc/odeon_spi.rst` | specifications |
 
 ## Running
@@ -87,7 +90,9 @@ with an empty HOME (with a layout running beside it): `make test` and
   `make mutants-draw` draws the lines again from the table's seed on the RTL
   as it stands and rewrites the table.
 * `make pnr` (not part of CI): the stock OpenROAD flow on sky130hd, slow and
-  fast corners, in `build/pnr`.
+  fast corners, in `build/pnr`, for the block `BLOCK` names: `uart`
+  (odeon_trig, the default) or `spi` (odeon_spi); `make synth` stops after
+  synthesis.
 * `make netlist` (not part of CI, after `make pnr` or `make synth`): the
   synthesized netlist in Icarus with the sky130 cell models, started from X:
   every control output must be known after reset, and one top-level smoke
