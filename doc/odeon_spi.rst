@@ -20,11 +20,14 @@ word and line to instrument memory through an AXI4 write master. One clock,
 ``clk_i``, 50 MHz; one active-low asynchronous reset.
 
 The capture path is odeon-trig's, used unchanged through its ports: the
-synchronizer and RAM wrappers, the capture buffer ``ot_rec_ring``, the
-capture controller ``ot_capture_ctrl`` and the AXI4 writer ``ot_axi_writer``
-(``doc/spec.rst`` sections 7 and 8 apply word for word; where this document
-says "the controller", "the buffer" or "the writer" it means those units).
-Everything SPI-specific is in ``rtl/spi/`` with the prefix ``os_``.
+synchronizer and RAM wrappers, and the shared capture path
+``ot_capture_path`` with N_HIT = 1 hit input, which holds the capture buffer
+``ot_rec_ring``, the capture controller ``ot_capture_ctrl`` and the AXI4
+writer ``ot_axi_writer`` and their wiring (``doc/spec.rst`` sections 7 and 8
+apply word for word; where this document says "the controller", "the buffer"
+or "the writer" it means those units).
+The shared units are in ``rtl/common/``; everything SPI-specific is in
+``rtl/spi/`` with the prefix ``os_``.
 
 ::
 
@@ -43,16 +46,19 @@ Everything SPI-specific is in ``rtl/spi/`` with the prefix ``os_``.
                                                        v                   |
                                                  os_trig_match <-----------+
                                                   | hit    | trigger bit
-             cfg_i, cfg_apply_i                   |        v
-                   |                              |    os_rec_pack ---> ot_rec_ring
-                   v                              |    (word -> 1 or 2     (ot_ram_1r1w)
-             os_cfg_shadow                        v     records)              |
-             (pending copy; bus part      ot_capture_ctrl <--------------> ot_axi_writer
-              adopted at an idle point;   (N_CH = 1) trig_o, busy_o,    axi_req_o/axi_rsp_i,
-              global part taken at arm)   done_o, 40-bit time base      wr_ptr_o, bus_err_o,
-                                                                        wrap_o, trig_addr_o
+             cfg_i, cfg_apply_i                   |        v           .......................
+                   |                              |    os_rec_pack -----> ot_rec_ring        :
+                   |                              |    (word -> 1 or 2 :   (ot_ram_1r1w)     :
+                   v                              |     records)       :      |              :
+             os_cfg_shadow              ..........v.....................      |              :
+             (pending copy; bus part    : ot_capture_ctrl <--------------> ot_axi_writer     :
+              adopted at an idle point; : trig_o, busy_o,               axi_req_o/axi_rsp_i, :
+              global part taken at arm) : done_o, 40-bit time base      wr_ptr_o, bus_err_o, :
+                                        :                               wrap_o, trig_addr_o  :
+                                        :.................... ot_capture_path (N_HIT = 1) ....:
 
-``odeon_spi`` is the top: the units above, wiring only. Every unit is one
+``odeon_spi`` is the top: the units above, the buffer, controller and writer
+through ``ot_capture_path``, wiring only. Every unit is one
 module in one file; ``os_pkg`` holds the SPI types, defaults and record field
 positions; the shared types (``glb_cfg_t``, ``rec_t``, AXI structs,
 ``cap_state_e``) come from ``ot_pkg``.
@@ -77,8 +83,9 @@ axi_req_t,      ot_pkg  struct            AXI4 write request and response types
 axi_rsp_t
 =============== ======= ================= ==========================================
 
-The top checks these at elaboration and stops on an illegal set. The
-meanings are those of ``doc/spec.rst`` section 1.1.
+The top checks these at elaboration and stops on an illegal set (PRE_DEPTH,
+BURST_LEN and MAX_OUTSTANDING through its ``ot_capture_path``, ``doc/spec.rst``
+section 7.4). The meanings are those of ``doc/spec.rst`` section 1.1.
 
 1.2 Top-level ports
 -------------------
@@ -110,9 +117,12 @@ done_o            out   logic          sticky: the capture stopped on its
 trig_addr_o       out   [31:0]         byte address of the trigger record
 trig_addr_valid_o out   logic          ``trig_addr_o`` holds (its burst was
                                        acknowledged OKAY)
-stray_cnt_o       out   [15:0]         clock edges seen while chip select was
-                                       inactive since the last arm (or reset),
-                                       saturating at 65,535 (section 4.5)
+stray_cnt_o       out   [15:0]         clock edges seen outside a transfer
+                                       (stray edges: chip select inactive, the
+                                       release cycle, or chip select active
+                                       with no transfer running) since the last
+                                       arm (or reset), saturating at 65,535
+                                       (section 4.5)
 ================= ===== ============== =============================================
 
 ``trig_o`` to ``trig_addr_valid_o`` have exactly the meanings of the
@@ -205,9 +215,18 @@ copy of ``os_cfg_shadow`` at the end of cycle *a* and sets the pending flag
 ``pend``. A later apply before adoption replaces the pending copy (the latest
 apply wins); an apply in an adoption cycle leaves the flag set.
 
-The bus part is **adopted** only while chip select is inactive. The decoder
-is at an **idle point** in a cycle in which it is disabled, or it is in IDLE
-and no transfer starts in this cycle (section 4.2)::
+The bus part is **adopted** with a change only at an idle point (no
+transfer in progress); an adoption that changes nothing (``same``, below)
+comes in any state. The decoder is at an **idle point** in a cycle in which
+it is disabled, or it is in IDLE and no transfer starts in this cycle
+(section 4.2); chip select may be active there (disabled, or IDLE waiting
+for an assertion edge). That is enough: outside a transfer the decoder holds
+no bits and no words (``k`` and ``wnum`` are 0, the lanes are clear, the
+trigger history is empty), and a transfer starts only on an assertion edge
+judged under the
+settings of its own cycle, so every transfer is decoded from its start cycle
+to its release cycle under one set of settings, and no word is split between
+two::
 
     idle   = !enable | (state == IDLE & !start)
     same   = clamp(pending.bus) == active bus copy, every field and bit
@@ -226,6 +245,12 @@ Because a transfer starts only on an assertion edge of ``cs`` judged under
 the settings of the current cycle (section 4.2), a change of ``cs_pol`` on a
 steady line starts no transfer. A change of ``filter_len`` may make a line
 change that was still inside the filter appear up to the old length earlier.
+The timestamp of a word (section 4.4) is corrected with the length of its
+first-bit cycle, so a word whose first sampling edge was inside the filter
+at the change, or passed it in the last cycle under the old length, has a
+timestamp up to the difference of the two lengths later (length shrinking)
+or earlier (length growing) than that edge; whether it is kept across an arm
+follows its timestamp (section 4.4).
 
 The global part is taken from the pending copy when an arm takes effect
 (``doc/spec.rst`` 7.2) and held until the next one.
@@ -238,7 +263,10 @@ The global part is taken from the pending copy when an arm takes effect
 
 One ``ot_sync_2ff`` of WIDTH 4 (bit 0 ``sclk_i``, 1 ``cs_ni``, 2 ``mosi_i``,
 3 ``miso_i``), all flops reset to 1. The synchronized value in cycle n is the
-line as sampled by the rising edge two edges earlier (``TsSyncLatency`` = 2).
+line as sampled by rising edge n - 1 (the edge that ends cycle n - 2): the
+first flop samples the line at rising edge n - 1, the second copies it at
+rising edge n. A line change first sampled at the end of cycle s therefore
+shows on the synchronized line in cycle s + 2 (``TsSyncLatency`` = 2).
 Nothing else reads the raw lines.
 
 3.2 Line filter (``os_line_filter``), one per line
@@ -301,7 +329,8 @@ transfer, saturating at 255. W = ``width``.
 
 * A transfer starts only on an assertion edge: an enabled decoder that finds
   chip select already active (after reset, enable or a polarity change) waits
-  for a release and a new assertion. Edges in the start cycle are decoded.
+  for a release and a new assertion; its clock edges meanwhile are stray
+  (section 4.5). Edges in the start cycle are decoded.
 * A transfer ends in the first cycle in which ``cs`` is inactive; edges in
   that cycle are not decoded (they are stray, section 4.5).
 * ``change`` (section 2.2) comes only in IDLE, so it never meets ``start``.
@@ -345,21 +374,41 @@ of its first bit (``bit & k == 0``) the decoder latches::
 
 with ``ts`` the controller's time base. It therefore equals ``ts`` in the
 cycle at whose end ``sclk_i`` was first sampled at its new level (for an edge
-that passed the filter on its first try), to one clock. The record keeps
+that passed the filter on its first try, with ``filter_len`` unchanged
+meanwhile: section 2.2), to one clock. The record keeps
 bits 34:0 (section 6).
 
-**Words across an arm.** A capture keeps only words whose first sampling
-edge came after the arm (in the new time base). The decoder has a window
-counter ``win`` (5 bits, reset 0)::
+**Words across an arm.** A capture keeps only words whose timestamp is not
+before its arm: a word is kept when the corrected time of its first-bit
+cycle (that cycle minus the C of that same cycle, the C used for its
+timestamp) is after the arm cycle and no arm came during the word. With
+``filter_len`` unchanged since the word's first sampling edge reached the
+synchronizer, and no bounce of that edge inside the filter, this is exactly
+"the first sampling edge was first sampled at the end of a cycle after the
+arm cycle" (in the new time base). The decoder counts the cycles since the
+last arm in ``since_arm`` (5 bits, reset 31, saturating at 31; it never
+compares with the 40-bit time base, which wraps)::
 
-    win  <= arm_start ? C : (win != 0 ? win - 1 : 0)
-    window = arm_start | (win != 0)       the arm cycle and the C cycles after it
+    since_arm <= arm_start ? 0 : min(since_arm + 1, 31)
+    window     = arm_start | (since_arm < C)     C of this cycle, as for ts_word
 
-(with C = 2 this is the controller's ``ts_clear``). A flop ``stale`` marks
-the current word::
+In the cycle after the arm ``since_arm`` and ``ts`` are both 0 and they count
+alike until ``since_arm`` saturates (31 is above the largest C, 17), so in a
+first-bit cycle ``window`` is 1 exactly when the arm is in this cycle or
+``ts - C`` would be negative (the corrected time is in or before the arm
+cycle). With ``filter_len`` constant, ``window`` is the arm cycle and the C
+cycles after it (with C = 2 this is the controller's ``ts_clear``). After
+reset ``since_arm`` is 31: there is no window until the first arm. A flop
+``stale`` marks the current word::
 
     word_stale = (bit & k == 0) ? window : (stale | window)
     stale     <= word_clr ? 0 : (bit | k != 0) ? word_stale : stale
+
+So a word is stale when ``window`` is set in its first-bit cycle, or when an
+arm takes effect in any later cycle of the word up to and including its done
+cycle: ``filter_len`` does not change during a transfer (section 2.2) and
+``since_arm`` only grows there, so a word not stale in its first-bit cycle sees
+``window`` again only through a new arm.
 
 A word completing with ``word_stale`` set is **stale**: it gives no record
 and no hit (so no trigger event). It still counts as a word of the bus: it
@@ -368,9 +417,14 @@ moves ``wnum``, the pattern history and the stray flag like any other word.
 4.5 Stray clock edges
 ---------------------
 
-A **stray edge** is a cycle with ``enable & edge & !act``: any ``sclk`` edge
-(either direction) while chip select is inactive, in either state, the
-release cycle included. Stray edges are not decoded. They are counted and
+A **stray edge** is a cycle with ``enable & edge & !in_xfer``: any ``sclk``
+edge (either direction) outside a transfer. That is every edge while chip
+select is inactive (in IDLE, and in the release cycle), and every edge while
+chip select is active but no transfer runs (IDLE waiting for an assertion
+edge: chip select already active at enable, after reset or after a polarity
+change). An edge in the start cycle is in the transfer (decoded, not
+stray); a disabled decoder sees no stray edges. Stray edges are not decoded,
+so a transfer the decoder missed still leaves a trace. They are counted and
 flagged:
 
 * ``stray_cnt_o`` (16 bits, reset 0): ``0`` at the end of the cycle in
@@ -380,7 +434,9 @@ flagged:
   !(word done & sof))``. The first word of the next transfer that completes
   (section 4.6) carries ``stray = stray_pend`` (the value before its cycle)
   in its records. So the flag means "stray edges were seen between the
-  previous transfer's first word and this transfer's first word".
+  previous transfer's first word and this transfer's first word"; since
+  stray edges come only outside transfers, they were all seen before this
+  transfer's start cycle.
 
 4.6 Word outputs
 ----------------
@@ -424,9 +480,14 @@ words of this transfer matched elements 0..j, the newest one element j.
 
 Occurrences may overlap (with pattern A A and words A A A, the second and
 third words both hit). Patterns match full words only; a partial word never
-moves the history. The history clears at both chip-select edges (at release
-and by a changing adoption; a transfer therefore starts with an empty
-history): words of different transfers are separate transactions, and a
+moves the history. The history (``prog``, and the decoder's ``wnum``) clears
+with ``xfer_clr``: at the end of the release cycle of every transfer, and at
+the end of the cycle of a changing adoption (which comes only at an idle
+point, section 2.2); nothing clears at the assertion edge, because the
+history is already empty at every idle point, so a transfer starts with an
+empty history. The lanes' ``data`` and ``run`` and the bit count ``k`` clear
+with ``word_clr`` (after each full word, at release and at a changing
+adoption). Words of different transfers are separate transactions, and a
 sequence that spans a release would depend on what another master or device
 did in between. ``hit`` goes to the controller's ``hit_i`` (N_CH = 1); the
 controller gates it with ``capture``, counts events and fires exactly as in
@@ -452,7 +513,12 @@ With the filter off the conditioned ``sclk`` is the synchronized clock: one
 clock after the sampling edge as seen on the synchronized clock, against the
 requirement's limit of 3. With a filter of length L the conditioned line is L
 cycles behind the synchronized one, so the delay from the synchronized edge is
-1 + L clocks (within 3 for L <= 2); from the filtered edge it stays 1.
+1 + L clocks; from the filtered edge it stays 1, the same for every mode,
+width and pattern. For L = 1 and L = 2 (2 and 3 clocks) the requirement's
+limit of 3 clocks is met. **For L >= 3 the target is missed**: the delay from
+the synchronized edge is 4 to 16 clocks (1 + L), above the requirement's 3
+clocks (section 11). The filter delays the clock line by design, and the
+word is not complete before its last sampling edge has passed the filter.
 
 6. Records
 ==========
@@ -506,7 +572,14 @@ records still to push, ``todo = {miso, mosi}``, all reset 0.
   ``trigger`` when ``first`` is 1 (the word's first record), else 0; ``partial``,
   ``sof``, ``stray``, ``count``, timestamp are the word's in both records;
   ``lost`` and ``lost_count`` are 0 (the buffer fills them in).
-* ``push_capt = push & capt``; ``inflight = capt & (todo != 0)``.
+* ``push_capt = push & capt``: the record pushed in this cycle belongs to a
+  captured word (the buffer takes it in FLUSH after a disarm, the controller
+  counts it; ``doc/spec.rst`` 7). ``inflight = capt & (todo != 0)``: the
+  packer holds a captured word with a record still to push, this cycle's
+  push included. Since ``push = (todo != 0)``, the two are the same signal
+  in every cycle: the decoder hands a word to the packer in its done cycle,
+  so no captured word waits anywhere before the packer, and ``inflight``
+  covers exactly the push cycles.
 
 Words are done at least two cycles apart (a full word needs W >= 4 sampling
 edges, and sampling edges on ``sclk`` are at least two cycles apart; a
@@ -518,30 +591,53 @@ after it is done, and a captured word is seen in flight by the controller
 (``inflight`` or ``push_capt``) in every cycle from the one after it is done
 until its records are in the buffer.
 
+**Two records per word.** With ``rec_lines`` BOTH a word gives two records
+(MOSI, then MISO, in consecutive cycles, with the same timestamp), and the
+capture path treats them as two separate records (section 7): the
+pre-trigger discard, the ``post_count`` count and a drop for a full buffer
+take them one by one. So a capture may start with a word's MISO record (its
+MOSI record discarded as the oldest pre-trigger record) or end with a word's
+MOSI record (the ``post_count``-th record), and a full buffer may drop one of
+the two. A reader pairs the records of a word by timestamp and line.
+
 7. Capture path (shared units)
 ==============================
 
-``ot_rec_ring``, ``ot_capture_ctrl`` (N_CH = 1) and ``ot_axi_writer`` work
-exactly as ``doc/spec.rst`` sections 7 and 8 state, with these connections:
+The SPI block uses ``ot_capture_path`` (``doc/spec.rst`` sections 7.4 and
+12) with N_HIT = 1 hit input: its ``ot_rec_ring``, ``ot_capture_ctrl``
+(N_CH = 1) and ``ot_axi_writer`` work exactly as ``doc/spec.rst`` sections 7
+and 8 state, with these connections of the unit's ports:
 
-=================== ===========================================================
-shared port         driven by
-=================== ===========================================================
-ctrl ``hit_i[0]``   ``os_trig_match.hit_o``
-ctrl ``inflight_i`` ``os_rec_pack.inflight_o``
-ctrl / ring         ``os_rec_pack.push_capt_o``
-``push_capt_i``
-ring ``push_i``,    ``os_rec_pack.push_o``, ``push_rec_o`` (an ``os_rec_t``
-``push_rec_i``      passed as ``ot_pkg::rec_t``: the same 64 bits)
-ctrl ``glb_cfg_i``  the pending copy's ``glb``
-=================== ===========================================================
+===================== =========================================================
+unit port             driven by, or driving
+===================== =========================================================
+``hit_i[0]``          ``os_trig_match.hit_o``
+``inflight_i[0]``     ``os_rec_pack.inflight_o``
+``push_capt_i``       ``os_rec_pack.push_capt_o`` (to the controller and the
+                      buffer)
+``push_i``,           ``os_rec_pack.push_o``, ``push_rec_o`` (an ``os_rec_t``
+``push_rec_i``        passed as ``ot_pkg::rec_t``: the same 64 bits)
+``glb_cfg_i``         the pending copy's ``glb``
+``ts_o``              ``os_decoder.ts_i``
+``arm_start_o``       ``os_decoder.arm_start_i``
+``capture_o``         ``os_rec_pack.capture_i``
+``fire_o``            ``os_trig_match.fire_i``
+``ts_clear_o``        not used (the decoder's own window, below)
+===================== =========================================================
+
+The unit's AXI ports and status outputs (``trig_o`` to ``trig_addr_valid_o``)
+are the top's ports of the same names (section 1.2).
 
 So the arm, trigger modes, the n-th trigger event (``trig_count``), the
 post-trigger count, the trigger record and address, the flush after a
 disarm, drops with ``lost``, and bus errors behave as in odeon-trig, with
-"frame" read as "word" and "stop strobe" as "word done". The capture
-controller's ``ts_clear`` covers only C = 2; the decoder's own window
-(section 4.4) covers C = 2 + L, so no stored timestamp precedes its arm.
+"frame" read as "word" and "stop strobe" as "word done", and "record" read
+as one record: the two records of a word with ``rec_lines`` BOTH are two
+records for the capture path (section 6.2). The capture controller's
+``ts_clear`` covers only C = 2; the decoder's own window (section 4.4)
+compares the cycles since the arm with C = 2 + L of each word's first-bit
+cycle, the C of its timestamp, so no stored timestamp precedes its arm, also
+when ``filter_len`` changes at or just after the arm.
 
 8. Bus timing and the SCLK limit
 ================================
@@ -601,8 +697,10 @@ pulses of at least L T + m.
 ================================ ========================================== =============
 input                            behaviour                                  where
 ================================ ========================================== =============
-SCLK edges while CS inactive     not decoded; counted (``stray_cnt_o``),    decoder
-                                 flagged on the next transfer's first word
+SCLK edges outside a transfer    stray (section 4.5): not decoded; counted  decoder
+(CS inactive, the release        (``stray_cnt_o``), flagged on the next
+cycle, CS active with no         transfer's first word
+transfer running)
 CS released mid-word             partial record: count, ``partial``;        decoder
                                  trigger if ``trig_partial_en``
 CS glitch                        ends / starts a transfer (history clears); decoder,
@@ -610,7 +708,21 @@ CS glitch                        ends / starts a transfer (history clears); deco
 SCLK or data glitch              a wrong or extra bit; removed by a filter  filter
                                  longer than it
 CS active at enable, reset or    no transfer until a release and a new      decoder
-polarity change                  assertion edge
+polarity change                  assertion edge; its SCLK edges are stray
+                                 (counted, flagged)
+pre-arm SCLK edge bouncing       the bounce restarts the filter, so the     filter,
+inside the filter (L >= 2)       edge may pass after the arm window: its    decoder
+                                 word is kept with a timestamp too late by
+                                 the bounce (not before the arm, in order)
+``filter_len`` changed while a   its timestamp is off by up to the          decoder
+line change is inside the        difference of the lengths (section 2.2);
+filter                           kept across an arm by that timestamp
+first SCLK edge in the sample    with ``filter_len`` grown by an adoption   decoder
+of the CS assertion (setup       in the cycle in which both pass the
+violated)                        filter under the old length, the first
+                                 word's timestamp is early by the growth
+                                 and may precede the previous transfer's
+                                 last word (order broken)
 SCLK faster than section 8       bits may be wrong; words still complete    decoder
                                  on their edge count
 width outside 4..16, pat_len > 4 clamped; ``rec_lines`` 3 is BOTH           configuration
@@ -628,9 +740,170 @@ reset in operation               every unit returns to its reset state      all
 * Every word record has ``count <= width - 1``; ``partial`` implies
   ``count < width - 1``; ``stray`` implies ``sof``.
 * Only the first record of a word carries ``trigger``.
-* No stored record has a first sampling edge before its capture's arm.
-* Records reach memory in timestamp order (modulo 2^35).
+* No stored record has a timestamp before its capture's arm (section 4.4);
+  with ``filter_len`` unchanged around its first sampling edge and no bounce
+  of that edge inside the filter, none has a first sampling edge before it.
+* Records reach memory in timestamp order (modulo 2^35), except after the
+  bad input of section 9 that breaks it (setup violated while ``filter_len``
+  grows).
 * ``trig_o`` rises only one clock after a word-done cycle with ``hit``.
+
+10.1 Formal properties
+----------------------
+
+``make formal`` proves the properties below with SymbiYosys, as
+``doc/spec.rst`` 10.1 does for odeon-trig's units, on one wrapper per unit
+(``formal/fv_os_<unit>.sv``, tasks in ``formal/os_<unit>.sby``), reading the
+RTL with ``read_slang``. The decoder's wrapper holds ``os_cfg_shadow`` too,
+which drives the decoder's settings and change strobe, so its rows cover the
+pair. Every proof is unbounded: **PDR** (``abc pdr``) finds an inductive
+invariant itself; **k-ind. k** (``smtbmc`` with bitwuzla) checks k steps
+from reset and an induction step over k steps, with the wrapper's lemmas
+``h_*`` proved in the same task (PDR had not finished after two minutes on
+the decoder's and the lane's wrappers, with their wide configuration
+compares). Every trace starts in reset; reset may come
+again at any time. Where a row needs more than the unit's ports, the wrapper
+compares the unit with a reference written from this document: the count of
+cycles since the arm (upwards, where the decoder counts its own way), the
+packer's word and the records it still owes, the element matches of the
+last three full words, the bits a lane has received, the run of a filter's
+line at one level.
+
+The decoder and shadow pair, the matcher and the line filter are proved with
+every input free: the conditioned lines may be any waveform (a filter of
+length 0 passes anything), the host may apply any configuration in any
+cycle, and the time base, the arm strobe, the lanes' matches, the word count,
+the stale flag and ``fire`` take any value. The other wrappers assume only
+the decoder's obligations, each a row proved on the decoder's wrapper: the
+packer's, that ``word_valid`` never comes in two consecutive cycles
+(``p_valid_spacing``), ``stray`` only with ``sof`` (``p_stray_on_sof``) and a
+partial word's count below 15 (``p_partial_count``, with ``width`` at most
+16); the lane's, that a bit position is written at most once per word
+(``p_idx_once``). The lane's match row holds while the pattern words and
+masks have not changed since the word began, which the decoder guarantees
+in the block (``p_cfg_change_clears``); the matcher's exact rows are stated
+for a word that is full or partial, not both (``p_one_kind_of_done``). So the
+rows hold together in ``odeon_spi``, with the units connected as section 12
+states. The record rules ``count <= width - 1`` and "``stray`` implies
+``sof``" of section 10 follow from the decoder's rows and the packer's
+``p_rec_of_word``.
+
+Each property is also a concurrent assertion (``OT_ASSERT``) in the unit's
+RTL (last column), checked in every simulation of ``make test``; a reference
+the assertion needs is kept in the unit's assertion section (``sva_*``
+signals). A cover task per wrapper shows that the proved situations are
+reached (a second full word of a transfer, a partial word, a word made stale
+by an arm after its first bit, words two cycles apart, a stray flag on a
+first word, a changing adoption right after a release, an unchanged adoption
+inside a transfer, a bit in the start cycle; a word loaded in the last push
+cycle of the previous word, an untriggered MISO record after a triggered
+MOSI record, a captured push with the trigger bit; a four-word sequence
+hit, a sequence broken by a clear, overlapping hits, a triggering partial
+word; a four-bit word matching an element under a partial mask, a bit that
+breaks a match; at L = 3 a two-cycle pulse removed and a three-cycle pulse
+passed, a level passed at L = 15), so no proof is vacuous.
+
+The SPI units have no parameters (the shadow's ``cfg_t`` is ``os_cfg_t``), so
+the proofs hold for every configuration: every width, mode, polarity, bit
+order, filter length, pattern, mask and record selection. Not proved here:
+the timestamp arithmetic (``ts_word``), the order of records in memory, the
+latency of ``trig_o`` (the controller's part is in ``doc/spec.rst`` 10.1) and
+the top level as one design.
+
+========================= ======== ======== =====================================================
+property                  unit     proof    meaning; RTL assertion
+========================= ======== ======== =====================================================
+``p_change_at_idle``      decoder  k-ind. 3 the active bus copy changes only on the change
+                                            strobe, after a cycle in IDLE with no transfer
+                                            starting; ``a_cfg_change_at_idle`` with
+                                            ``a_change_only_idle`` (shadow)
+``p_change_not_in_xfer``  decoder  k-ind. 3 the change strobe never in a transfer or its start
+                                            cycle; ``a_change_idle``
+``p_cfg_change_clears``   decoder  k-ind. 3 the settings change only after a cycle with
+                                            ``xfer_clr`` and ``word_clr``, so no word or sequence
+                                            spans a change; ``a_cfg_change_clears``
+``p_change_differs``      shadow   k-ind. 3 the change strobe only with settings that differ;
+                                            ``a_change_differs``
+``p_adopt_takes_latest``  shadow   k-ind. 3 after every adoption, changing or not, the active
+                                            copy is the clamped bus part of the latest apply;
+                                            ``a_adopt_takes_latest``
+``p_active_legal``        shadow   k-ind. 3 the active copy holds clamped values only;
+                                            ``a_active_legal``
+``p_active_enabled``      decoder  k-ind. 3 ACTIVE only while enabled; ``a_active_enabled``
+``p_start_on_edge``       decoder  k-ind. 3 a transfer starts only while enabled, on an
+                                            assertion edge of the line (inactive in the cycle
+                                            before, reset or not) judged under the settings of
+                                            the start cycle; ``a_start_on_edge``
+``p_active_while_cs``     decoder  k-ind. 3 a transfer lasts only while chip select is active;
+                                            ``a_active_while_cs``
+``p_bit_only_active``     decoder  k-ind. 3 bits only with chip select active;
+                                            ``a_bit_only_in_xfer``
+``p_stray_not_decoded``   decoder  k-ind. 3 a stray edge is never a bit; ``a_stray_not_decoded``
+``p_done_spacing``        decoder  k-ind. 3 words done at least two cycles apart, for any
+                                            conditioned lines; ``a_done_spacing``
+``p_valid_spacing``       decoder  k-ind. 3 ``word_valid`` at least two cycles apart;
+                                            ``a_valid_spacing``
+``p_one_kind_of_done``    decoder  k-ind. 3 never a full and a partial word in one cycle;
+                                            ``a_one_kind_of_done``
+``p_clear_not_with_full`` decoder  k-ind. 3 ``xfer_clr`` never with a full word;
+                                            ``a_no_clear_with_full`` (matcher)
+``p_idx_once``            decoder  k-ind. 3 each bit position at most once per word, below
+                                            ``width``; ``a_idx_once`` with ``a_idx_in_word``
+``p_bits_below_width``    decoder  k-ind. 3 ``k <= width - 1``; ``a_bits_below_width``
+``p_count_le_width``      decoder  k-ind. 3 a done word's ``count`` at most ``width - 1``;
+                                            ``a_count_le_width``
+``p_partial_count``       decoder  k-ind. 3 a partial word's ``count`` below ``width - 1``;
+                                            ``a_partial_count``
+``p_stray_on_sof``        decoder  k-ind. 3 ``stray`` only on a first word;
+                                            ``a_stray_on_first_word``
+``p_sof_first_word``      decoder  k-ind. 3 ``sof`` exactly on the words before the
+                                            transfer's first full word (``wnum`` saturates,
+                                            never wraps); ``a_sof_first_word``
+``p_valid_not_stale``     decoder  k-ind. 3 a done word reaches the packer exactly when its
+                                            first-bit cycle was outside the arm window and no
+                                            arm came in a later cycle of it (section 4.4);
+                                            ``a_valid_after_arm`` with ``a_after_arm_kept``
+``p_push_when_owed``      packer   PDR      a record is pushed exactly in the cycles in which
+                                            one is owed: no stall, no drop, no record of no
+                                            word; ``a_first_record``, ``a_second_record``,
+                                            ``a_push_only_owed``
+``p_no_overrun``          packer   PDR      a new word finds at most one record owed, and it is
+                                            pushed in that cycle: never more than one word
+                                            held; ``a_no_overrun``
+``p_line_order``          packer   PDR      MOSI before MISO, only the lines of ``rec_lines``;
+                                            ``a_first_record``, ``a_second_record``
+``p_rec_of_word``         packer   PDR      each record carries its own word's fields (not the
+                                            next word's, loaded in its last push cycle), loss
+                                            fields 0; ``a_first_record``, ``a_second_record``
+``p_trigger_first_only``  packer   PDR      the trigger bit only in a word's first record;
+                                            ``a_trigger_first_only``, ``a_first_record``,
+                                            ``a_second_record``
+``p_capt_of_word``        packer   PDR      ``push_capt`` and ``inflight`` carry the word's
+                                            capture bit in its push cycles, else 0;
+                                            ``a_capt_of_word``
+``p_rec_stray_sof``       packer   PDR      a record's ``stray`` only with ``sof``;
+                                            ``a_stray_with_sof``
+``p_rec_partial_short``   packer   PDR      a partial record's ``count`` below 15;
+                                            ``a_partial_short``
+``p_hit_only_done``       matcher  PDR      a hit only in a word-done cycle, never on a stale
+                                            word; ``a_hit_with_word``
+``p_full_hit_exact``      matcher  PDR      a full word hits exactly on the pattern sequence
+                                            within its transfer (section 5.1) or as the n-th
+                                            full word; ``a_full_hit_exact``
+``p_partial_hit_exact``   matcher  PDR      a partial word hits exactly with
+                                            ``trig_partial_en``; ``a_partial_hit_exact``
+``p_data_exact``          lane     k-ind. 2 the word holds exactly the bits received since the
+                                            clear, at their indices, 0 elsewhere;
+                                            ``a_data_exact``
+``p_match_exact``         lane     k-ind. 2 each element's match is the masked compare of the
+                                            received bits with its pattern word;
+                                            ``a_match_exact``
+``p_flip_needs_len``      filter   PDR      with L >= 1 a level reaches the output only once
+                                            the line has held it for L cycles;
+                                            ``a_flip_needs_len``
+``p_pass_at_len``         filter   PDR      and then in the next cycle: the delay is exactly L,
+                                            whatever the length was before; ``a_pass_at_len``
+========================= ======== ======== =====================================================
 
 11. Targets and how they are measured
 =====================================
@@ -650,6 +923,12 @@ clock   50 MHz on sky130hd, slow and fast corners               the block's ``ma
                                                                 synth`` with
                                                                 ``flow/spi``, once
 ======= ======================================================= =====================
+
+**S2 is missed for filter lengths 3 and more.** The delay of ``trig_o`` from
+the sampling edge of the last bit on the synchronized clock is 1 + L clocks
+(section 5.2): 1, 2 and 3 clocks for L = 0, 1 and 2, which meets the
+requirement's 3 clocks, and 4 to 16 clocks for L = 3 to 15, which misses it.
+The figure the requirement sets stays 3 clocks.
 
 12. Unit interfaces
 ===================
@@ -704,8 +983,8 @@ These port lists are binding: units and their tests are written from them.
 ``odeon_spi #(PRE_DEPTH, BURST_LEN, MAX_OUTSTANDING, AW_ID, AW_CACHE, AW_PROT, type cfg_t, type axi_req_t, type axi_rsp_t)``
   the ports of section 1.2.
 
-Shared units: as ``doc/spec.rst`` section 12, ``ot_capture_ctrl`` with
-N_CH = 1.
+Shared units: as ``doc/spec.rst`` section 12; ``odeon_spi`` instantiates
+``ot_capture_path`` with N_HIT = 1, so its ``ot_capture_ctrl`` has N_CH = 1.
 
 13. Test plan
 =============
@@ -737,6 +1016,7 @@ cp_partial_word                CS released after 1..W-1 bits: count, partial, da
 cp_release_no_bits             release right after a full word: no partial record
 cp_edge_in_start_cycle         first SCLK edge in the CS assertion cycle is decoded
 cp_edge_in_release_cycle       SCLK edge in the release cycle is stray
+cp_stray_cs_active_idle        SCLK edges with CS active and no transfer are stray
 cp_stray_count                 stray edges counted, saturation, cleared at arm
 cp_stray_flag                  stray flag on the next transfer's first word only
 cp_cs_glitch                   CS glitch splits a transfer; history cleared
@@ -751,6 +1031,8 @@ cp_partial_trigger             partial word fires with trig_partial_en
 cp_trigger_first_record        trigger bit only in the word's first record
 cp_word_across_arm             a word in progress at the arm is dropped whole
 cp_arm_window_filter           arm window C = 2 + L at L = 0 and L = 15
+cp_arm_filter_change           filter_len grown (1 -> 15) and shrunk (15 -> 0) at
+                               the arm: staleness follows the word's timestamp
 cp_cfg_apply_in_transfer       apply during a transfer adopts after release
 cp_cfg_apply_same              unchanged bus part adopts at once, transfer untouched
 cp_words_two_cycles_apart      partial words two cycles apart, both lines recorded

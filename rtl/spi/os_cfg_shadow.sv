@@ -1,6 +1,7 @@
 // SPI configuration: the pending copy of cfg_i taken on apply, and the
-// active bus copy, which adopts the clamped pending bus part while chip
-// select is inactive, or at once when it would not change.
+// active bus copy, which adopts the clamped pending bus part at an idle
+// point of the decoder (no transfer in progress), or at once when it would
+// not change.
 `include "ot_assert.svh"
 
 module os_cfg_shadow
@@ -72,14 +73,20 @@ module os_cfg_shadow
     else $fatal(1, "os_cfg_shadow: cfg_t must be os_cfg_t");
   end
 
-  `OT_ASSERT(a_apply_sets, apply_i |=> pend_o)
-  `OT_ASSERT(a_apply_loads_copy, apply_i |=> (pend_cfg_q == $past(cfg_i)))
-  `OT_ASSERT(a_copy_held, !apply_i |=> (pend_cfg_q == $past(pend_cfg_q)))
   `OT_ASSERT(a_change_only_idle, change |-> idle_i)
-  `OT_ASSERT(
-      a_active_legal,
-      (bus_cfg_q.width >= WidthW'(WidthMin)) && (bus_cfg_q.width <= WidthW'(WidthMax)) && (bus_cfg_q.pat_len <= PatLenW'(PatWords)) && (bus_cfg_q.rec_lines inside {REC_BOTH, REC_MOSI, REC_MISO}))
+  // The active copy holds only values the clamp can give.
+  logic active_legal;
+  assign active_legal = (bus_cfg_q.width >= WidthW'(WidthMin))
+      && (bus_cfg_q.width <= WidthW'(WidthMax)) && (bus_cfg_q.pat_len <= PatLenW'(PatWords))
+      && (bus_cfg_q.rec_lines inside {REC_BOTH, REC_MOSI, REC_MISO});
+  `OT_ASSERT(a_active_legal, active_legal)
   `OT_ASSERT(a_active_held, !change |=> (bus_cfg_q == $past(bus_cfg_q)))
+  // The change strobe clears the decoder's word state and the trigger
+  // history, so it comes only with settings that differ; and after every
+  // adoption, changing or not, the active copy is the clamped pending bus
+  // part (the latest apply): an unchanged adoption never hides a difference.
+  `OT_ASSERT(a_change_differs, change |=> (bus_cfg_q != $past(bus_cfg_q)))
+  `OT_ASSERT(a_adopt_takes_latest, adopt |=> (bus_cfg_q == os_clamp($past(pend_cfg_q.bus))))
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // SPI bus decoder: sampling edges per mode, chip-select transfer framing,
 // bit and word counts, partial words at release, stray clock edges, the
-// first-edge timestamp and the arm window that marks words across an arm.
+// first-edge timestamp and the count since the arm that marks words across
+// an arm.
 `include "ot_assert.svh"
 
 module os_decoder
@@ -35,6 +36,8 @@ module os_decoder
   localparam int unsigned TsW = ot_pkg::TsW;
   localparam logic [WordNumW-1:0] WordNumMax = '1;
   localparam logic [StrayCntW-1:0] StrayCntMax = '1;
+  // Saturation of the count since the arm, above the largest correction.
+  localparam logic [WinW-1:0] SinceArmMax = '1;
   localparam logic [WinW-1:0] SyncLatency = WinW'(ot_pkg::TsSyncLatency);
   localparam logic [1:0] Mode0 = 2'd0;
   localparam logic [1:0] Mode3 = 2'd3;
@@ -55,8 +58,8 @@ module os_decoder
   logic                       stray_pend_d;
   logic       [StrayCntW-1:0] stray_cnt_q;
   logic       [StrayCntW-1:0] stray_cnt_d;
-  logic       [     WinW-1:0] win_q;
-  logic       [     WinW-1:0] win_d;
+  logic       [     WinW-1:0] since_arm_q;
+  logic       [     WinW-1:0] since_arm_d;
 
   logic                       edge_seen;
   logic                       samp_level;
@@ -112,7 +115,9 @@ module os_decoder
   assign done = full || partial;
   assign word_clr = full || release_cs || change_i;
   assign xfer_clr = release_cs || change_i;
-  assign stray_edge = cfg_i.enable && edge_seen && !act;
+  // Every edge outside a transfer is stray, chip select active or not, so a
+  // transfer the decoder could not frame still leaves a trace.
+  assign stray_edge = cfg_i.enable && edge_seen && !in_xfer;
 
   always_comb begin
     state_d = state_q;
@@ -142,17 +147,19 @@ module os_decoder
   end
 
   // ---------------------------------------------------- timestamp, arm window
-  // The window spans the arm cycle and the cycles in which a conditioned
-  // edge was sampled on the raw line before the new time base began.
-  assign window     = arm_start_i || (win_q != '0);
+  // A first bit is stale when its corrected time, with the correction of
+  // its own cycle, is not after the arm: the staleness then agrees with the
+  // word's timestamp even when the filter length changes near the arm. The
+  // count since the arm stands in for the time base, which wraps.
+  assign window     = arm_start_i || (since_arm_q < ts_corr);
   assign word_stale = first_bit ? window : (stale_q || window);
 
   always_comb begin
-    win_d = win_q;
+    since_arm_d = since_arm_q;
     if (arm_start_i) begin
-      win_d = ts_corr;
-    end else if (win_q != '0) begin
-      win_d = win_q - 1'b1;
+      since_arm_d = '0;
+    end else if (since_arm_q != SinceArmMax) begin
+      since_arm_d = since_arm_q + 1'b1;
     end
   end
 
@@ -195,7 +202,7 @@ module os_decoder
       ts_word_q    <= '0;
       stray_pend_q <= 1'b0;
       stray_cnt_q  <= '0;
-      win_q        <= '0;
+      since_arm_q  <= SinceArmMax;
     end else begin
       state_q      <= state_d;
       sclk_prev_q  <= sclk_i;
@@ -206,7 +213,7 @@ module os_decoder
       ts_word_q    <= ts_word_d;
       stray_pend_q <= stray_pend_d;
       stray_cnt_q  <= stray_cnt_d;
-      win_q        <= win_d;
+      since_arm_q  <= since_arm_d;
     end
   end
 
@@ -229,7 +236,24 @@ module os_decoder
   assign stray_cnt_o  = stray_cnt_q;
 
 `ifndef SYNTHESIS
-  `OT_ASSERT(a_state_legal, state_q inside {DEC_IDLE, DEC_ACTIVE})
+  // ------------------------------------------------ words across an arm
+  // The current word's first bit came with its corrected time after the
+  // last arm (in terms of the count since the arm), and no arm came since.
+  logic chk_after_arm_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_after_arm_q <= 1'b0;
+    end else if (first_bit) begin
+      chk_after_arm_q <= !arm_start_i && (since_arm_q >= ts_corr);
+    end else if (arm_start_i) begin
+      chk_after_arm_q <= 1'b0;
+    end
+  end
+  // A recorded word's timestamp is never before its arm, and a word whose
+  // timestamp is after the arm is never dropped as stale.
+  `OT_ASSERT(a_valid_after_arm, word_valid_o |-> (chk_after_arm_q && !arm_start_i))
+  `OT_ASSERT(a_after_arm_kept, (done && chk_after_arm_q && !arm_start_i) |-> word_valid_o)
+
   `OT_ASSERT(a_bits_below_width, bit_cnt_q <= last_idx)
   `OT_ASSERT(a_no_bits_idle, (state_q == DEC_IDLE) |-> (bit_cnt_q == '0) && (wnum_q == '0))
   `OT_ASSERT(a_active_enabled, (state_q == DEC_ACTIVE) |-> cfg_i.enable)
@@ -244,7 +268,57 @@ module os_decoder
   // Stray edges come only between transfers, so only a first word reports them.
   `OT_ASSERT(a_stray_on_first_word, (done && (wnum_q != '0)) |-> !stray_pend_q)
   `OT_ASSERT(a_idx_in_word, bit_in |-> (idx_o <= last_idx))
-  `OT_ASSERT(a_window_bound, win_q <= WinW'(ot_pkg::TsSyncLatency + (1 << FilterLenW) - 1))
+
+  // The settings change only at the end of a cycle in IDLE with no transfer
+  // starting, and with the clear of the lanes' words and the matcher's
+  // history, so no transfer runs under two settings and no word or
+  // sequence spans a change.
+  `OT_ASSERT(a_cfg_change_at_idle, $past(rst_ni) && (cfg_i != $past(cfg_i)) |-> $past
+                                   (change_i && (state_q == DEC_IDLE) && !start))
+  `OT_ASSERT(a_cfg_change_clears, $past(rst_ni) && (cfg_i != $past(cfg_i)) |-> $past
+                                  (xfer_clr && word_clr))
+  // A transfer starts only on an assertion edge of chip select on the line
+  // (inactive in the cycle before, whatever that cycle was), judged under
+  // the settings of the start cycle, and lasts only while chip select stays
+  // active: a chip select found active never starts one.
+  `OT_ASSERT(a_start_on_edge, (state_q == DEC_ACTIVE) && $past(rst_ni && (state_q == DEC_IDLE))
+                              |-> $past(cfg_i.enable && (cs_i == cfg_i.cs_pol)) && ($past(cs_i, 2)
+                              != $past(cfg_i.cs_pol)))
+  `OT_ASSERT(a_active_while_cs, (state_q == DEC_ACTIVE) && $past(rst_ni && (state_q == DEC_ACTIVE))
+                                |-> $past(cs_i == cfg_i.cs_pol))
+  // The packer takes a word at most every other cycle.
+  `OT_ASSERT(a_valid_spacing, word_valid_o |=> !word_valid_o)
+  // A word's count is at most width - 1, a partial word's below it.
+  `OT_ASSERT(a_count_le_width, done |-> (count_o <= last_idx))
+  `OT_ASSERT(a_partial_count, partial |-> (count_o < last_idx))
+
+  // sof marks exactly the words before a transfer's first full word: the
+  // saturating word count never wraps back to a first word.
+  logic sva_full_seen_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_full_seen_q <= 1'b0;
+    end else if (xfer_clr) begin
+      sva_full_seen_q <= 1'b0;
+    end else if (full) begin
+      sva_full_seen_q <= 1'b1;
+    end
+  end
+  `OT_ASSERT(a_sof_first_word, done |-> (sof_o == !sva_full_seen_q))
+
+  // The lanes OR each bit into place, so each position may be written only
+  // once per word.
+  logic [WordW-1:0] sva_idx_used_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_idx_used_q <= '0;
+    end else if (word_clr) begin
+      sva_idx_used_q <= '0;
+    end else if (bit_in) begin
+      sva_idx_used_q <= sva_idx_used_q | (WordW'(1) << idx_o);
+    end
+  end
+  `OT_ASSERT(a_idx_once, bit_in |-> !sva_idx_used_q[idx_o])
 `endif
 
 endmodule

@@ -63,8 +63,54 @@ module os_lane
   // Each bit position is written once per word: it is still clear when its
   // bit arrives.
   `OT_ASSERT(a_bit_position_clear, bit_i |-> !data_q[idx_i])
-  `OT_ASSERT(a_clear_empties, clr_i |=> (data_q == '0) && (run_q == '1))
   `OT_ASSERT(a_match_only_falls, !clr_i |=> ((run_q & ~$past(run_q)) == '0))
+
+  // The word as assembled so far, this cycle's bit included, is exactly the
+  // bits received since the last clear at their positions, every other bit
+  // 0; and, while the pattern words and masks have held since the word
+  // began, each element's match is the masked compare of those bits with
+  // the element's pattern word.
+  logic [   WordW-1:0] sva_set_q;
+  logic [   WordW-1:0] sva_val_q;
+  logic [   WordW-1:0] sva_bit_pos;
+  logic [   WordW-1:0] sva_set;
+  logic [   WordW-1:0] sva_val;
+  logic [PatWords-1:0] sva_match_exp;
+  logic [PatWords-1:0][WordW-1:0] sva_pat_q;
+  logic [PatWords-1:0][WordW-1:0] sva_mask_q;
+  logic sva_clr_q;
+  logic sva_pat_moved_q;
+  logic sva_pat_moved;
+  assign sva_bit_pos = bit_i ? (WordW'(1) << idx_i) : '0;
+  assign sva_set = sva_set_q | sva_bit_pos;
+  assign sva_val = (sva_val_q & ~sva_bit_pos) | (line_i ? sva_bit_pos : '0);
+  // A change in the cycle after a clear or reset starts the word under it.
+  assign sva_pat_moved = sva_pat_moved_q || (!sva_clr_q && ((pat_i != sva_pat_q) || (mask_i
+      != sva_mask_q)));
+  always_comb begin
+    for (int elem = 0; elem < PatWords; elem++) begin
+      sva_match_exp[elem] = ((sva_val ^ pat_i[elem]) & mask_i[elem] & sva_set) == '0;
+    end
+  end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_set_q       <= '0;
+      sva_val_q       <= '0;
+      sva_pat_q       <= '0;
+      sva_mask_q      <= '0;
+      sva_clr_q       <= 1'b1;
+      sva_pat_moved_q <= 1'b0;
+    end else begin
+      sva_set_q       <= clr_i ? '0 : sva_set;
+      sva_val_q       <= clr_i ? '0 : sva_val;
+      sva_pat_q       <= pat_i;
+      sva_mask_q      <= mask_i;
+      sva_clr_q       <= clr_i;
+      sva_pat_moved_q <= !clr_i && sva_pat_moved;
+    end
+  end
+  `OT_ASSERT(a_data_exact, data_o == (sva_val & sva_set))
+  `OT_ASSERT(a_match_exact, !sva_pat_moved |-> (match_o == sva_match_exp))
 `endif
 
 endmodule

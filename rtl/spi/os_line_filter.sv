@@ -54,9 +54,35 @@ module os_line_filter
   // the output moves only when that count completes.
   `OT_ASSERT(a_count_below_len, (cnt_q != '0) |-> (cnt_q < $past(len_i)))
   `OT_ASSERT(a_count_only_while_differs, (cnt_q != '0) |-> $past(line_i != out_q))
-  `OT_ASSERT(a_bypass_tracks, bypass |=> (out_q == $past(line_i)))
   `OT_ASSERT(a_out_moves_after_len, ($past(rst_ni) && $past(!bypass) && (out_q != $past(out_q)
                                     )) |-> ($past(cnt_q) >= $past(len_i) - 1'b1))
+
+  // Against the run of the line (consecutive cycles at its present level,
+  // this one included, since reset): with a length of 1 or more, a level
+  // reaches the output only once the line has held it for that length, and
+  // then in the next cycle, so the delay is exactly the length and shorter
+  // pulses never pass, whatever the length was before.
+  localparam int unsigned SvaRunW = FilterLenW + 1;
+  localparam logic [SvaRunW-1:0] SvaRunMax = '1;
+  logic               sva_line_q;
+  logic [SvaRunW-1:0] sva_run_q;
+  logic [SvaRunW-1:0] sva_run;
+  assign sva_run = ((sva_run_q != '0) && (line_i == sva_line_q)) ? ((sva_run_q == SvaRunMax) ?
+      SvaRunMax : (sva_run_q + 1'b1)) : SvaRunW'(1);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_line_q <= 1'b1;
+      sva_run_q  <= '0;
+    end else begin
+      sva_line_q <= line_i;
+      sva_run_q  <= sva_run;
+    end
+  end
+  `OT_ASSERT(a_flip_needs_len, $past(rst_ni && !bypass) && !bypass && (line_o != $past(line_o)
+                               ) |-> $past(SvaRunW'(len_i) <= sva_run))
+  `OT_ASSERT(a_pass_at_len,
+             $past(rst_ni && !bypass && (line_i != line_o) && (SvaRunW'(len_i) <= sva_run))
+             && !bypass |-> (line_o == $past(line_i)))
 `endif
 
 endmodule

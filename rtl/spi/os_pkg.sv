@@ -17,7 +17,8 @@ package os_pkg;
   localparam int unsigned WordNumW = 8;  // words per transfer counted, n-th word
   localparam int unsigned StrayCntW = 16;
   localparam int unsigned RecTsW = 35;  // timestamp bits kept in a record
-  // The arm window covers the synchronizer latency plus the longest filter.
+  // The count since an arm reaches past the synchronizer latency plus the
+  // longest filter before it saturates.
   localparam int unsigned WinW = 5;
 
   // ------------------------------------------------------------------ enums

@@ -21,6 +21,10 @@ module os_rec_pack
   // Records still to push for the held word, bit 0 MOSI, bit 1 MISO.
   localparam int unsigned TodoMosi = 0;
   localparam int unsigned TodoMiso = 1;
+  // The sets of records a word loads, by rec_lines.
+  localparam logic [1:0] TodoOnlyMosi = 2'(1 << TodoMosi);
+  localparam logic [1:0] TodoOnlyMiso = 2'(1 << TodoMiso);
+  localparam logic [1:0] TodoBoth = TodoOnlyMosi | TodoOnlyMiso;
 
   os_word_t       word_q;
   logic           capt_q;
@@ -35,9 +39,9 @@ module os_rec_pack
 
   always_comb begin
     case (rec_lines_i)
-      REC_MOSI: todo_load = 2'b01;
-      REC_MISO: todo_load = 2'b10;
-      default:  todo_load = 2'b11;
+      REC_MOSI: todo_load = TodoOnlyMosi;
+      REC_MISO: todo_load = TodoOnlyMiso;
+      default:  todo_load = TodoBoth;
     endcase
   end
 
@@ -92,15 +96,60 @@ module os_rec_pack
   assign inflight_o  = capt_q && push;
 
 `ifndef SYNTHESIS
+  // ------------------------------------------------- timestamp order
+  // The last word loaded while capturing, kept while the capture runs on:
+  // the arm cycle is never a capturing one, so a new capture starts afresh.
+  logic              chk_prev_valid_q;
+  logic [RecTsW-1:0] chk_prev_ts_q;
+  logic [RecTsW-1:0] chk_ts_step;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_prev_valid_q <= 1'b0;
+      chk_prev_ts_q    <= '0;
+    end else if (!capture_i) begin
+      chk_prev_valid_q <= 1'b0;
+    end else if (word_valid_i) begin
+      chk_prev_valid_q <= 1'b1;
+      chk_prev_ts_q    <= word_i.ts[RecTsW-1:0];
+    end
+  end
+  // Records of captured words go out in timestamp order, modulo 2^35: the
+  // step from one captured word to the next is below half the record range.
+  assign chk_ts_step = word_i.ts[RecTsW-1:0] - chk_prev_ts_q;
+  `OT_ASSERT(a_capt_ts_order,
+             (word_valid_i && capture_i && chk_prev_valid_q) |-> !chk_ts_step[RecTsW-1])
+
   // A new word arrives only once the previous word's records are pushed or
   // in their last push cycle, so no record is ever overwritten.
-  `OT_ASSERT(a_no_overrun, word_valid_i |-> (todo_q != 2'b11))
-  `OT_ASSERT(a_todo_legal, todo_q != 2'b11 || first_q)
+  `OT_ASSERT(a_no_overrun, word_valid_i |-> (todo_q != TodoBoth))
+  `OT_ASSERT(a_todo_legal, todo_q != TodoBoth || first_q)
   `OT_ASSERT(a_trigger_first_only, (push_o && !first_q) |-> !push_rec_o.trigger)
-  `OT_ASSERT(a_capt_with_push, push_capt_o |-> push_o)
-  `OT_ASSERT(a_no_loss_fields, push_o |-> (!push_rec_o.lost && (push_rec_o.lost_count == '0)))
   `OT_ASSERT(a_partial_short, push_o && push_rec_o.partial |-> !(&push_rec_o.count))
   `OT_ASSERT(a_stray_with_sof, push_o && push_rec_o.stray |-> push_rec_o.sof)
+
+  // Each accepted word gives its records in the cycles right after it, MOSI
+  // before MISO, each with that word's fields (not those of the next word,
+  // which may load in the cycle of the last push) and capture bit, the
+  // trigger bit in the first record only; no other cycle pushes. So the
+  // packer never stalls, drops or invents a record.
+  function automatic logic sva_rec_of(os_rec_t sva_rec, os_word_t word, line_e line, logic first);
+    return (sva_rec.ts == word.ts[RecTsW-1:0]) && (sva_rec.count == word.count)
+        && (sva_rec.data == ((line == LINE_MISO) ? word.miso : word.mosi))
+        && (sva_rec.line == line) && (sva_rec.trigger == (first && word.trigger))
+        && (sva_rec.partial == word.partial) && (sva_rec.sof == word.sof)
+        && (sva_rec.stray == word.stray) && !sva_rec.lost && (sva_rec.lost_count == '0);
+  endfunction
+  logic  sva_both;
+  line_e sva_first_line;
+  assign sva_both = !(rec_lines_i inside {REC_MOSI, REC_MISO});
+  assign sva_first_line = (rec_lines_i == REC_MISO) ? LINE_MISO : LINE_MOSI;
+  `OT_ASSERT(a_first_record, word_valid_i |=> push_o && sva_rec_of(push_rec_o, $past(word_i),
+                                                                   $past(sva_first_line), 1'b1))
+  `OT_ASSERT(a_second_record, word_valid_i && sva_both |=> ##1 push_o && sva_rec_of(
+                              push_rec_o, $past(word_i, 2), LINE_MISO, 1'b0))
+  `OT_ASSERT(a_capt_of_word, (inflight_o == push_capt_o) && (!push_o || (push_capt_o == ($past
+             (word_valid_i) ? $past(capture_i) : $past(capture_i, 2)))))
+  `OT_ASSERT(a_push_only_owed, push_o |-> $past(word_valid_i) || $past(word_valid_i && sva_both, 2))
 `endif
 
 endmodule

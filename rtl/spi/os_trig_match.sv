@@ -82,11 +82,55 @@ module os_trig_match
   assign trigger_o = hit_o && fire_i;
 
 `ifndef SYNTHESIS
-  `OT_ASSERT(a_hit_with_word, hit_o |-> (full_i || partial_i))
-  `OT_ASSERT(a_trigger_with_hit, trigger_o |-> hit_o)
+  // A hit only in a word's done cycle, never on a stale word (one in
+  // progress at an arm), so such a word cannot count towards a trigger.
+  `OT_ASSERT(a_hit_with_word, hit_o |-> (full_i || partial_i) && !stale_i)
   `OT_ASSERT(a_no_clear_with_full, !(clear_i && full_i))
   // Progress of length j+1 needs progress of length j one word earlier.
   `OT_ASSERT(a_prog_chain, full_i |=> ((prog_q[ProgW-1:1] & ~$past(prog_q[ProgW-2:0])) == '0))
+
+  // A full word hits exactly on the pattern sequence within its transfer
+  // (the newest pat_len full words since the clear matched the elements in
+  // order, kept here as the element matches of the last three full words)
+  // or as the n-th full word; a partial word only on its own enable. So a
+  // sequence split by a release or a change never hits.
+  localparam logic [1:0] SvaNFullMax = 2'd3;
+  logic [ProgW-1:0][PatWords-1:0] sva_hist_q;
+  logic [      1:0]               sva_nfull_q;
+  logic                           sva_pat_exp;
+  logic                           sva_nth_exp;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sva_hist_q  <= '0;
+      sva_nfull_q <= '0;
+    end else if (clear_i) begin
+      sva_hist_q  <= '0;
+      sva_nfull_q <= '0;
+    end else if (full_i) begin
+      sva_hist_q <= {sva_hist_q[ProgW-2:0], elem_match};
+      if (sva_nfull_q != SvaNFullMax) begin
+        sva_nfull_q <= sva_nfull_q + 1'b1;
+      end
+    end
+  end
+  always_comb begin
+    case (cfg_i.pat_len)
+      PatLenW'(1): sva_pat_exp = elem_match[0];
+      PatLenW'(2): sva_pat_exp = (sva_nfull_q >= 2'd1) && sva_hist_q[0][0] && elem_match[1];
+      PatLenW'(3):
+      sva_pat_exp = (sva_nfull_q >= 2'd2) && sva_hist_q[1][0] && sva_hist_q[0][1] && elem_match[2];
+      PatLenW'(4):
+      sva_pat_exp = (sva_nfull_q >= 2'd3) && sva_hist_q[2][0] && sva_hist_q[1][1]
+          && sva_hist_q[0][2] && elem_match[3];
+      default: sva_pat_exp = 1'b0;
+    endcase
+  end
+  assign sva_nth_exp = (cfg_i.trig_word_n != '0)
+      && (({1'b0, wnum_i} + 1'b1) == {1'b0, cfg_i.trig_word_n});
+  `OT_ASSERT(a_full_hit_exact,
+             full_i && !partial_i && !stale_i |-> (hit_o == (sva_pat_exp || sva_nth_exp)))
+  `OT_ASSERT(a_partial_hit_exact,
+             partial_i && !full_i && !stale_i |-> (hit_o == cfg_i.trig_partial_en))
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ REC_BOTH, REC_MOSI, REC_MISO = 0, 1, 2
 LINE_MOSI, LINE_MISO = 0, 1
 IDLE, ACTIVE = 0, 1
 STRAY_MAX = 65535
+SINCE_ARM_MAX = 31
 # Line bit positions in the harness's 4-bit vector of raw lines.
 SCLK, CS, MOSI, MISO = 0, 1, 2, 3
 
@@ -200,7 +201,7 @@ class Decoder:
         self.k = 0
         self.wnum = 0
         self.ts_word = 0
-        self.win = 0
+        self.since_arm = SINCE_ARM_MAX
         self.stale = 0
         self.stray_cnt = 0
         self.stray_pend = 0
@@ -224,12 +225,17 @@ class Decoder:
         word_clr = full | release | change
         xfer_clr = release | change
         idx = self.k if cfg.lsb_first else width - 1 - self.k
+        # C of this cycle (spec 4.4): the one ts_word is corrected with, so a
+        # word's staleness follows its own timestamp when filter_len changes
+        # near an arm.
         c_lat = TS_SYNC_LATENCY + cfg.filter_len
-        window = int(bool(arm_start) or self.win != 0)
+        window = int(bool(arm_start) or self.since_arm < c_lat)
         first_bit = bit & int(self.k == 0)
         word_stale = window if first_bit else int(self.stale or window)
         done = full | partial
-        stray_edge = cfg.enable & fr["edge"] & (1 - fr["act"])
+        # spec 4.5: any edge outside a transfer (CS inactive, the release
+        # cycle, CS active in IDLE waiting for an assertion edge)
+        stray_edge = cfg.enable & fr["edge"] & (1 - in_xfer)
         out = {"in_xfer": in_xfer, "release": release, "bit": bit, "idx": idx & 0xF,
                "full": full, "partial": partial, "word_clr": word_clr, "xfer_clr": xfer_clr,
                "word_stale": word_stale, "wnum": self.wnum, "done": done,
@@ -241,7 +247,7 @@ class Decoder:
         # flop updates
         if first_bit:
             self.ts_word = (ts - c_lat) & TS_MASK
-        self.win = c_lat if arm_start else (self.win - 1 if self.win else 0)
+        self.since_arm = 0 if arm_start else min(self.since_arm + 1, SINCE_ARM_MAX)
         if word_clr:
             self.stale = 0
         elif bit or self.k != 0:

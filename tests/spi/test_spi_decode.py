@@ -16,11 +16,12 @@ BUILD = {
 }
 
 import cocotb
-from cocotb.triggers import ClockCycles, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 from spi_bench import (TRIG_PULSE, BusCfg, GlbCfg, SpiBench, SpiRecord, split_words,
                        word_value)
 from model.spi_model import CS, MISO, MOSI, REC_BOTH, REC_MISO, REC_MOSI, SCLK
+from model.spi_unit_model import stale_by_timestamp
 
 RING = GlbCfg(ring_base=0x1000_0000, ring_size=1 << 20, pre_depth=32, flush_timeout=20)
 
@@ -395,13 +396,17 @@ async def test_stray_saturation(dut):
 async def test_cs_tied_active(dut):
     """cs_ni held at its active level from reset on (a bus without chip
     select, spec 1.4): the decoder, enabled after reset, never sees an
-    assertion edge (spec 4.2), so 200 clocked bits give no word, no record,
-    no trigger and no stray count; memory, trig_o and stray_cnt_o against
-    the model."""
+    assertion edge (spec 4.2), so 200 clocked bits give no word, no record
+    and no trigger; their 400 clock edges are outside any transfer, so all
+    are stray edges (spec 4.5), counted in stray_cnt_o since the arm. Then
+    chip select is released (no clock edge) and a transfer of two words is
+    captured: the stray flag is on its first word's records only. Memory,
+    trig_o and stray_cnt_o against the model."""
     bench = SpiBench(dut, "spi-cs-tied")
     await bench.start(cs_idle=0)
     bench.clear_memory(RING.ring_base, 1 << 12)
-    await bench.apply(BusCfg(enable=1, trig_word_n=1, trig_partial_en=1), RING)
+    bus = BusCfg(enable=1, trig_word_n=1, trig_partial_en=1)
+    await bench.apply(bus, RING)
     await ClockCycles(dut.clk_i, 4)
     await bench.set_arm(1)
     await ClockCycles(dut.clk_i, 4)
@@ -416,7 +421,294 @@ async def test_cs_tied_active(dut):
     pred = bench.predict()
     assert not pred.words, f"the model decoded {len(pred.words)} words"
     finish_checks(bench, pred)
-    assert int(dut.wr_ptr_o.value) == RING.ring_base and int(dut.stray_cnt_o.value) == 0
+    assert int(dut.wr_ptr_o.value) == RING.ring_base
+    assert int(dut.stray_cnt_o.value) == 400, \
+        f"stray_cnt_o {int(dut.stray_cnt_o.value)} after 400 edges with no transfer"
+    # chip select released with the clock at its idle level, a new capture
+    ring2 = GlbCfg(ring_base=0x1100_0000, ring_size=1 << 20, pre_depth=32, flush_timeout=20)
+    bench.clear_memory(ring2.ring_base, 1 << 12)
+    await bench.apply(bus, ring2)
+    await ClockCycles(dut.clk_i, 4)
+    await bench.set_arm(1)
+    await ClockCycles(dut.clk_i, 4)
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 1)
+    wave.idle(200)
+    bm = [bench.rng.randrange(2) for _ in range(16)]
+    bs = [bench.rng.randrange(2) for _ in range(16)]
+    wave.transfer(0, 0, bm, bs, 60, 5, -5, gap=200)
+    await bench.play(wave)
+    await ClockCycles(dut.clk_i, 20)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    assert len(pred.sessions) == 2
+    records = bench.check_session(pred.sessions[1], ring2)
+    bench.check_trig(pred)
+    bench.check_stray(pred)
+    bench.check_axi()
+    got = [(m, s, bits, rec.stray, rec.sof) for m, s, bits, rec in words_of(records)]
+    want = [(m, s, bits, int(i == 0), int(i == 0))
+            for i, (m, s, bits) in enumerate(expected_words(bm, bs, 8, 0))]
+    assert got == want, f"words in memory {got}, sent (with the stray flag) {want}"
+    assert [SpiRecord.unpack(r).stray for r in records] == [1, 1, 0, 0], \
+        "the stray flag not on both records of the first word only"
+    assert int(dut.stray_cnt_o.value) == 0, "stray_cnt_o not restarted by the arm"
+
+
+async def sent_transfers(bench, cs_pol, nbits_list, width=8, half=60):
+    """Mode 0 transfers of random bits, the clock back at its idle level
+    after each: no clock edge outside them. Returns the words sent."""
+    rng = bench.rng
+    wave = bench.wave(30)
+    sent = []
+    for nbits in nbits_list:
+        bm = [rng.randrange(2) for _ in range(nbits)]
+        bs = [rng.randrange(2) for _ in range(nbits)]
+        wave.idle(rng.randrange(20))
+        wave.transfer(0, cs_pol, bm, bs, half, legal_skew(rng, half), legal_skew(rng, half),
+                      gap=half + 60)
+        sent.append(expected_words(bm, bs, width, 0))
+    await bench.play(wave)
+    return sent
+
+
+@cocotb.test()
+async def test_stray_cs_active_idle(dut):
+    """Clock edges while chip select is active and no transfer runs (spec
+    4.5): active when the decoder is enabled (edges while still disabled
+    are not counted) and active after a polarity change on a steady line.
+    Each such edge is a stray edge: stray_cnt_o counts exactly the edges the
+    bench made there, and the next transfer's first word, and only it,
+    carries the stray flag; chip select is released and the transfers run
+    with no other clock edge, and a transfer before each stretch takes any
+    earlier flag. Memory, trig_o and stray_cnt_o against the model, the
+    words and their flags against what was sent.
+    Cover point: cp_stray_cs_active_idle."""
+    bench = SpiBench(dut, "spi-stray-cs-active-idle")
+    bus = BusCfg(enable=1, width=8, trig_word_n=1)
+    await setup(bench, bus)
+    sent = []          # per transfer: (words, stray flag expected on its first word)
+    count = 0
+    sent.append(((await sent_transfers(bench, 0, [8]))[0], 0))
+    # chip select active at enable
+    off = bus.copy()
+    off.enable = 0
+    await bench.apply(off, RING)
+    await ClockCycles(dut.clk_i, 4)
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 0)
+    wave.idle(100)
+    wave.stray(4)            # disabled: not counted
+    await bench.play(wave)
+    await bench.apply(bus, RING)
+    await ClockCycles(dut.clk_i, 6)
+    assert int(dut.stray_cnt_o.value) == count, "edges of a disabled decoder counted"
+    wave = bench.wave(20)
+    wave.stray(6)
+    await bench.play(wave)
+    count += 6
+    await ClockCycles(dut.clk_i, 6)
+    assert int(dut.stray_cnt_o.value) == count, \
+        f"stray_cnt_o {int(dut.stray_cnt_o.value)}: six edges with CS active at enable"
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 1)
+    wave.idle(200)
+    await bench.play(wave)
+    for words, flag in zip(await sent_transfers(bench, 0, [16, 8]), (1, 0)):
+        sent.append((words, flag))
+    # chip select active after a polarity change on a steady line (high)
+    high = bus.copy()
+    high.cs_pol = 1
+    await bench.apply(high, RING)
+    await ClockCycles(dut.clk_i, 6)
+    wave = bench.wave(20)
+    wave.stray(8, half_ns=30)
+    await bench.play(wave)
+    count += 8
+    await ClockCycles(dut.clk_i, 6)
+    assert int(dut.stray_cnt_o.value) == count, \
+        f"stray_cnt_o {int(dut.stray_cnt_o.value)}: eight edges after the polarity change"
+    wave = bench.wave(20)
+    wave.set(wave.t, CS, 0)
+    wave.idle(200)
+    await bench.play(wave)
+    for words, flag in zip(await sent_transfers(bench, 1, [8, 16, 8]), (1, 0, 0)):
+        sent.append((words, flag))
+    await ClockCycles(dut.clk_i, 50)
+    await bench.disarm_and_drain()
+    assert int(dut.stray_cnt_o.value) == count
+    pred = bench.predict()
+    session, records = finish_checks(bench, pred)
+    got = [(m, s, bits, rec.stray) for m, s, bits, rec in words_of(records)]
+    want = [(m, s, bits, flag if i == 0 else 0) for words, flag in sent
+            for i, (m, s, bits) in enumerate(words)]
+    assert got == want, f"words in memory {got}, sent (with the stray flag) {want}"
+    flagged = [SpiRecord.unpack(r) for r in records if SpiRecord.unpack(r).stray]
+    assert len(flagged) == 4 and all(r.sof for r in flagged)
+    bench.cover("cp_stray_cs_active_idle")
+
+
+def sample_cycle(bench, t_ns):
+    """Cycle at whose end a raw change at t_ns is first sampled (rising edge
+    k samples it and ends cycle k - 1)."""
+    t_ps = int(round(t_ns * 1000))
+    return int(t_ps - bench.t_release - 10_000) // 20_000 + 1
+
+
+def mode0_transfer(wave, t_cs, first_edge, half, mosi_bits, miso_bits, skew=5):
+    """Mode 0, CS active low, bit 0's data before the assertion, each later
+    bit at the launch edge plus skew. Returns the sampling edge times and
+    the release time."""
+    wave.set(t_cs - 30, MOSI, mosi_bits[0])
+    wave.set(t_cs - 30, MISO, miso_bits[0])
+    wave.set(t_cs, CS, 0)
+    samples = []
+    for b in range(len(mosi_bits)):
+        rise = first_edge + 2 * b * half
+        if b:
+            wave.set(rise - half + skew, MOSI, mosi_bits[b])
+            wave.set(rise - half + skew, MISO, miso_bits[b])
+        wave.set(rise, SCLK, 1)
+        wave.set(rise + half, SCLK, 0)
+        samples.append(rise)
+    t_rel = samples[-1] + 2 * half
+    wave.set(t_rel, CS, 1)
+    return samples, t_rel
+
+
+def signed_ts(ts):
+    return ts - (1 << 40) if ts >= 1 << 39 else ts
+
+
+async def arm_filter_case(bench, index, len_before, len_after, cs_at, sclk_at, half, apply_at):
+    """One capture: an apply that changes filter_len from len_before to
+    len_after in cycle a + apply_at and the arm in cycle a. Transfer 1 (two
+    words) has its CS assertion and first sampling edge first sampled at the
+    ends of cycles a + cs_at and a + sclk_at; transfer 2 (one word) follows.
+    trig_word_n = 1. Returns a line for the log."""
+    dut, rng = bench.dut, bench.rng
+    glb = GlbCfg(ring_base=0x3000_0000 + 0x10000 * index, ring_size=1 << 16, pre_depth=32,
+                 flush_timeout=5)
+    bench.clear_memory(glb.ring_base, 1 << 12)
+    before = BusCfg(enable=1, width=8, filter_len=len_before, trig_word_n=1)
+    after = BusCfg(enable=1, width=8, filter_len=len_after, trig_word_n=1)
+    await bench.apply(before, glb)
+    await ClockCycles(dut.clk_i, 40)
+    a = bench.cycle_now() + 30
+    edge_a = bench.edge_ps(a) / 1000
+    wave = bench.wave(0)
+    bits1 = [[rng.randrange(2) for _ in range(16)] for _ in range(2)]
+    bits2 = [[rng.randrange(2) for _ in range(8)] for _ in range(2)]
+    samples1, t_rel1 = mode0_transfer(wave, edge_a + 20 * cs_at + 7, edge_a + 20 * sclk_at + 13,
+                                      half, bits1[0], bits1[1])
+    t_cs2 = t_rel1 + 2 * half + 600
+    samples2, t_rel2 = mode0_transfer(wave, t_cs2, t_cs2 + half + 4, half, bits2[0], bits2[1])
+    wave.t = t_rel2 + 4 * half
+    task = cocotb.start_soon(bench.play(wave))
+    for cycle in range(a + min(apply_at, 0), a + max(apply_at, 0) + 1):
+        while bench.cycle_now() < cycle:
+            await FallingEdge(dut.clk_i)
+        assert bench.cycle_now() == cycle
+        if cycle == a + apply_at:
+            dut.bus_cfg_i.value = after.flat()
+            dut.glb_cfg_i.value = glb.pack()
+            dut.cfg_apply_i.value = 1
+            bench.apply_log.append((cycle, after.copy(), GlbCfg(**vars(glb))))
+        if cycle == a:
+            dut.arm_i.value = 1
+            bench.arm_log.append((cycle, 1))
+        await FallingEdge(dut.clk_i)
+        dut.cfg_apply_i.value = 0
+    await task
+    await ClockCycles(dut.clk_i, 40)
+    await bench.disarm_and_drain()
+    pred = bench.predict()
+    session = pred.sessions[index]
+    assert session.arm_cycle == a
+    records = bench.check_session(session, glb)
+    bench.check_trig(pred, first=a)
+    bench.check_stray(pred)
+    bench.check_axi()
+    where = (f"L {len_before} -> {len_after} applied at {apply_at:+d}, CS at {cs_at:+d}, "
+             f"first edge at {sclk_at:+d}")
+    # The words sent, with the cycle at whose end each first sampling edge
+    # was first sampled, against the model's words of this capture.
+    sent = [(samples1[0], bits1[0][:8], bits1[1][:8]), (samples1[8], bits1[0][8:], bits1[1][8:]),
+            (samples2[0], bits2[0], bits2[1])]
+    words = [w for w in pred.words if w.cycle > a - 40]
+    assert len(words) == 3 and all(w.full for w in words), f"{where}: model words {words}"
+    spec_mem = []
+    c_arm = 2 + len_before
+    disagree = 0
+    for (t_first, bm, bs), w in zip(sent, words):
+        s = sample_cycle(bench, t_first)
+        mosi, miso = word_value(bm, 0, 8), word_value(bs, 0, 8)
+        assert (w.mosi, w.miso) == (mosi, miso), f"{where}: model word {w}, sent {mosi:#x}"
+        c_first = 2 + w.filter_len
+        # spec 4.4: kept when the corrected time of the first-bit cycle is
+        # after the arm and no arm came during the word
+        assert w.valid == 1 - stale_by_timestamp(w.first_bit_cycle, w.cycle, c_first, [a]), \
+            f"{where}: model word {w} against spec 4.4"
+        ts = signed_ts(w.ts) if w.first_bit_cycle > a else None
+        if ts is not None:
+            assert w.valid == int(ts >= 0), f"{where}: kept {w.valid} with timestamp {ts}"
+            disagree += int((w.first_bit_cycle - a - 1 < c_arm) != (ts < 0))
+        if s >= a + apply_at:
+            # filter_len unchanged since the edge reached the synchronizer:
+            # kept exactly when it was first sampled after the arm cycle, with
+            # ts counting from the arm (spec 4.4)
+            assert w.valid == int(s > a), f"{where}: edge sampled at a{s - a:+d}, kept {w.valid}"
+            if s > a:
+                assert ts == s - a - 1, f"{where}: ts {ts}, edge sampled at a{s - a:+d}"
+        elif ts is not None:
+            # spec 2.2: up to the difference of the lengths later (shrinking)
+            # or earlier (growing) than the edge
+            true = s - a - 1
+            low, high = (true, true + len_before - len_after) if len_after < len_before \
+                else (true - (len_after - len_before), true)
+            assert low <= ts <= high, f"{where}: ts {ts}, edge at ts {true}"
+        if w.valid:
+            spec_mem += [(w.ts & ((1 << 35) - 1), 0, mosi), (w.ts & ((1 << 35) - 1), 1, miso)]
+    got = [(r.ts, r.line, r.data) for r in (SpiRecord.unpack(v) for v in records)]
+    assert got == spec_mem, f"{where}: memory {got}, by the timestamps {spec_mem}"
+    for r in (SpiRecord.unpack(v) for v in records):
+        assert r.ts < 1 << 34, f"{where}: a stored record from before the arm: {r}"
+    assert [t for t, _, _ in got] == sorted(t for t, _, _ in got), f"{where}: order"
+    await bench.set_arm(0)
+    return disagree, (f"{where}: first edges sampled at a{sample_cycle(bench, sent[0][0]) - a:+d}"
+                      f", kept {[w.valid for w in words]}, ts {[signed_ts(w.ts) for w in words]}")
+
+
+@cocotb.test()
+async def test_arm_filter_change(dut):
+    """filter_len grown (1 -> 15) and shrunk (15 -> 0) by an apply in the arm
+    cycle, one cycle before it or one after, with chip select and the first
+    sampling edge of a transfer first sampled at cycles around the arm (spec
+    4.4, 2.2, 9): memory, trig_o and stray_cnt_o against the model in every
+    capture; and read from the spec directly: a word is kept exactly when
+    its timestamp is not before the arm, a word whose first sampling edge
+    reached the synchronizer under the new length is kept exactly when that
+    edge was first sampled after the arm cycle, with the timestamp counted
+    from it, any other word's timestamp is off by at most the change of
+    length, in its direction, and no stored record precedes its arm.
+    Cover point: cp_arm_filter_change."""
+    bench = SpiBench(dut, "spi-arm-filter-change")
+    await bench.start()
+    cases = [(1, 15, cs, sclk, 400, 0) for cs, sclk in
+             ((-2, -1), (-1, 0), (-1, 1), (0, 1), (0, 2), (1, 2), (2, 4))]
+    cases += [(15, 0, cs, sclk, 40, 0) for cs, sclk in
+              ((-3, -1), (-1, 0), (0, 1), (1, 2), (2, 3), (3, 4), (2, 5), (6, 8))]
+    cases += [(1, 15, -1, 0, 400, -1), (1, 15, 0, 1, 400, 1), (15, 0, 1, 2, 40, -1),
+              (15, 0, 1, 3, 40, 1)]
+    disagree = {1: 0, 15: 0}
+    for index, case in enumerate(cases):
+        count, line = await arm_filter_case(bench, index, *case)
+        disagree[case[0]] += count
+        bench.log.info("%s", line)
+    bench.log.info("words on which the C of the arm cycle would decide otherwise: grown %d, "
+                   "shrunk %d", disagree[1], disagree[15])
+    assert disagree[1] > 0 and disagree[15] > 0
+    bench.cover("cp_arm_filter_change")
 
 
 # ------------------------------------------------------------------ triggers
