@@ -36,10 +36,12 @@ lint-slang:
 lint-format:
 	verible-verilog-format --inplace --verify $(SV_FILES)
 
+# The tests run with coverage on, so that make coverage can merge their data.
 test:
-	python3 tests/run.py -j $(JOBS)
+	python3 tests/run.py --coverage -j $(JOBS)
 
-# Coverage: the test suite with line and cover-point coverage, merged (tests/cover).
+# Coverage: the data of make test if it is this tree's and complete, else
+# the test suite again with coverage; merged and checked (tests/cover).
 coverage:
 	python3 tests/cover/coverage.py -j $(JOBS)
 

@@ -9,15 +9,24 @@ cover-point bind modules tests/cover/<unit>_cover.sv of the units it contains,
 and writes coverage.dat in its build folder. A filter JOB::CASE[,CASE]
 runs only the named cases of that job. A job that outlives its wall-clock
 limit is ended with its whole process group, the simulator included.
+Each run removes manifest.json next to the builds when it starts and
+writes it when it ends: coverage on or off, the filters, each job run
+(all its cases or not, its result, its coverage.dat and that file's
+digest), the digest of every file of rtl/ and tests/ at the start, and
+the files that changed during the run. tests/cover/coverage.py reuses the
+data of a complete run of the tree as it is.
 """
 import argparse
 import ast
 import concurrent.futures
+import hashlib
+import json
 import os
 import pathlib
 import signal
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 import zlib
 
@@ -26,6 +35,7 @@ TEST_DIRS = [ROOT / "tests" / "unit", ROOT / "tests" / "top", ROOT / "tests" / "
 KNOWN = ROOT / "tests" / "known_failures.txt"
 # OT_BUILD_DIR moves the builds, so that several checkouts or runs can share a machine.
 BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "test"
+MANIFEST = BUILD_ROOT / "manifest.json"
 # Random initial state in every flop and X-assignment; assertions on.
 VERILATOR_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"]
@@ -40,6 +50,17 @@ TIMEOUT_FACTOR = float(os.environ.get("OT_TIMEOUT_FACTOR", "1"))
 def coverage_on():
     """Set by --coverage and inherited by the per-test child processes."""
     return os.environ.get("OT_COVERAGE") == "1"
+
+
+def sha256(path):
+    return hashlib.sha256(path.read_bytes()).hexdigest()
+
+
+def tree_digests():
+    """Digest of every file of rtl/ and tests/: what the builds and benches read."""
+    return {str(path.relative_to(ROOT)): sha256(path)
+            for top in ("rtl", "tests") for path in sorted((ROOT / top).rglob("*"))
+            if path.is_file() and "__pycache__" not in path.parts}
 
 
 def read_build(path):
@@ -229,9 +250,21 @@ def main():
         return 1
     known = known_failures()
     passed = failed = known_failed = 0
+    MANIFEST.unlink(missing_ok=True)
+    start, digests = time.time(), tree_digests()
+    manifest = {"start": start, "coverage": coverage_on(), "filters": args.filters,
+                "jobs": {}, "files": digests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         for name, status, cases, build_dir in pool.map(
                 lambda job: launch(job, case_filter(job[2], args.filters)), todo):
+            bad_cases = [case for case, bad in cases if bad]
+            dat = build_dir / "coverage.dat"
+            manifest["jobs"][name] = {
+                "result": "failed" if set(bad_cases) - set(known) else
+                          "known failure" if bad_cases else "passed",
+                "status": status, "all_cases": case_filter(name, args.filters) is None,
+                "coverage_dat": str(dat),
+                "coverage_sha256": sha256(dat) if dat.exists() else None}
             for case, bad in cases:
                 if bad and case in known:
                     known_failed += 1
@@ -243,6 +276,12 @@ def main():
                     passed += 1
                     note = "  (listed as known failing: now passes)" if case in known else ""
                     print(f"PASS  {case}{note}")
+    now = tree_digests()
+    manifest["changed_during_run"] = sorted(name for name in digests.keys() | now.keys()
+                                            if digests.get(name) != now.get(name))
+    MANIFEST.parent.mkdir(parents=True, exist_ok=True)
+    MANIFEST.with_suffix(".tmp").write_text(json.dumps(manifest, indent=1))
+    MANIFEST.with_suffix(".tmp").replace(MANIFEST)
     if known_failed:
         print(f"{known_failed} known failures, listed in the README")
     print(f"{passed} passed, {failed} failed")

@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """make coverage: the test suite with Verilator coverage, merged and checked.
 
-Runs tests/run.py --coverage on every test whose build holds a unit of
-rtl/uart/odeon_trig.f (the companion block's tests of the shared units too),
-merges every test's coverage.dat with verilator_coverage, writes an lcov
-file and prints line and branch figures of each unit of that list and in
+Takes the coverage data of the last tests/run.py (make test) if its
+manifest shows it is this tree's and complete (see stale_reason); else
+says why and runs tests/run.py --coverage on every test whose build holds
+a unit of rtl/uart/odeon_trig.f (the companion block's tests of the shared
+units too). Merges every test's coverage.dat with verilator_coverage,
+writes an lcov file and prints line and branch figures of each unit of that list and in
 total. Each point is first summed over the builds
 and module variants that hold it (by_source.dat), so a line or branch counts
 once however many parameter sets compile it. Lines: the lcov DA records;
@@ -16,6 +18,7 @@ Fails on a total under 90 %, a missing report, a line it cannot parse or a
 point not hit. --report-only skips the test run and reads the last one.
 """
 import argparse
+import json
 import os
 import pathlib
 import re
@@ -57,6 +60,45 @@ def coverage_jobs():
     units = {str(ROOT / unit) for unit in unit_files()}
     return [job for job in run.jobs([])
             if units & set(run.expand_sources(run.read_build(job[0])["sources"]))]
+
+
+def stale_reason():
+    """Why the last test run's data is not this tree's complete coverage data,
+    or None: its manifest must name every job coverage needs, each run with
+    coverage on all its cases, passed (or a listed known failure), with the
+    coverage.dat of that run (newer than its start, same digest), and no file
+    of rtl/ or tests/ may have changed during the run or since its start."""
+    if not run.MANIFEST.exists():
+        return f"no record of a test run ({run.MANIFEST})"
+    try:
+        manifest = json.loads(run.MANIFEST.read_text())
+        if not manifest["coverage"]:
+            return "the last test run had coverage off"
+        for path, variant, name in coverage_jobs():
+            job = manifest["jobs"].get(name)
+            dat = run.BUILD_ROOT / f"{path.stem}.{variant}" / "coverage.dat"
+            if job is None:
+                return f"the last test run did not run {name}"
+            if not job["all_cases"]:
+                return f"the last test run ran only some cases of {name}"
+            if job["result"] not in ("passed", "known failure"):
+                return f"{name} failed in the last test run"
+            if job["coverage_dat"] != str(dat) or not dat.exists():
+                return f"{name}: no coverage.dat from the last test run"
+            if (dat.stat().st_mtime < manifest["start"]
+                    or run.sha256(dat) != job["coverage_sha256"]):
+                return f"{dat} is not the last test run's"
+        changed = manifest["changed_during_run"]
+        if changed:
+            return f"{changed[0]} changed during the last test run"
+        now = run.tree_digests()
+        changed = sorted(name for name in now.keys() | manifest["files"].keys()
+                         if now.get(name) != manifest["files"].get(name))
+        if changed:
+            return f"{changed[0]} changed since the last test run ({len(changed)} files)"
+    except (OSError, ValueError, KeyError, TypeError, AttributeError) as err:
+        return f"{run.MANIFEST} cannot be checked: {err!r}"
+    return None
 
 
 def plan_points():
@@ -248,11 +290,15 @@ def main():
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
     errors = []
-    if not args.report_only:
+    reason = None if args.report_only else stale_reason()
+    if reason:
+        print(f"coverage: running the test suite under coverage: {reason}")
         proc = subprocess.run([sys.executable, str(ROOT / "tests" / "run.py"), "--coverage",
                                "-j", str(args.j)] + [name for _, _, name in coverage_jobs()])
         if proc.returncode:
             errors.append("the test suite failed under coverage")
+    elif not args.report_only:
+        print(f"coverage: the last test run's data is this tree's and complete ({run.MANIFEST})")
     OUT_DIR.mkdir(parents=True, exist_ok=True)
     dats = []
     for path, variant, name in coverage_jobs():

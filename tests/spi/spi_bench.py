@@ -21,6 +21,8 @@ from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from cocotbext.axi.constants import AxiResp
 
+from common import axi_stalls
+from common.axi_stalls import stall_gen
 from model import spi_model
 from model.ot_types import GlbCfg, TRIG_LEVEL, TRIG_PULSE
 from model.spi_model import CS, MISO, MOSI, SCLK, BusCfg, SpiRecord, rec_str
@@ -44,11 +46,6 @@ LINE_NAMES = {SCLK: "spi_sclk", CS: "spi_cs", MOSI: "spi_mosi", MISO: "spi_miso"
 VCD_IDS = "!\"#$"
 GLITCH_NAMES = {SCLK: "glitch_sclk_i", CS: "glitch_cs_i", MOSI: "glitch_mosi_i",
                 MISO: "glitch_miso_i"}
-
-
-def stall_gen(rng, prob):
-    while True:
-        yield rng.random() < prob
 
 
 def word_value(bits, lsb_first, width):
@@ -267,15 +264,8 @@ class SpiBench:
         self.b_trace = []
         await ClockCycles(dut.clk_i, 2)
 
-    def stalls(self, aw=None, w=None, b=None):
-        for channel, gen in ((self.ram.aw_channel, aw), (self.ram.w_channel, w),
-                             (self.ram.b_channel, b)):
-            channel.set_pause_generator(gen)
-            if gen is None:
-                channel.pause = False
-
-    def random_stalls(self, aw=0.3, w=0.3, b=0.3):
-        self.stalls(stall_gen(self.rng, aw), stall_gen(self.rng, w), stall_gen(self.rng, b))
+    stalls = axi_stalls.stalls
+    random_stalls = axi_stalls.random_stalls
 
     # ------------------------------------------------------------ cycles
     def now_ns(self):

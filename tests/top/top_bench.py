@@ -18,6 +18,8 @@ from cocotbext.axi import AxiRamWrite, AxiWriteBus
 from cocotbext.axi.constants import AxiResp
 from cocotbext.uart import UartSource
 
+from common import axi_stalls
+from common.axi_stalls import stall_gen
 from model import capture_model, rx_model, trig_model
 from model.ot_types import (CAP_FLUSH, CAP_PRETRIG, CAP_TRIGGERED, PAR_EVEN, PAR_NONE, PAR_ODD,
                             TRIG_LEVEL, TS_SYNC_LATENCY, TS_W, ChCfg, Frame, GlbCfg, Record,
@@ -33,11 +35,6 @@ BURST_LEN = int(PARAMS.get("BURST_LEN", 16))
 MAX_OUTSTANDING = int(PARAMS.get("MAX_OUTSTANDING", 2))
 TS_MASK = (1 << TS_W) - 1
 RESP_SLVERR, RESP_DECERR = 2, 3
-
-
-def stall_gen(rng, prob):
-    while True:
-        yield rng.random() < prob
 
 
 def block_stall_gen(rng, low_min, low_max, free):
@@ -254,15 +251,8 @@ class TopBench:
             events.append((get_sim_time("ns"), int(signal.value)))
             await signal.value_change
 
-    def stalls(self, aw=None, w=None, b=None):
-        for channel, gen in ((self.ram.aw_channel, aw), (self.ram.w_channel, w),
-                             (self.ram.b_channel, b)):
-            channel.set_pause_generator(gen)
-            if gen is None:
-                channel.pause = False
-
-    def random_stalls(self, aw=0.3, w=0.3, b=0.3):
-        self.stalls(stall_gen(self.rng, aw), stall_gen(self.rng, w), stall_gen(self.rng, b))
+    stalls = axi_stalls.stalls
+    random_stalls = axi_stalls.random_stalls
 
     # ------------------------------------------------------------ cycles
     def now(self):

@@ -1,0 +1,1 @@
+"""Python helpers shared by the benches of tests/top and tests/spi."""
