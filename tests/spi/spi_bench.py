@@ -61,6 +61,34 @@ def split_words(bits, width):
     return [bits[i:i + width] for i in range(0, len(bits), width)]
 
 
+def sample_cycle(bench, t_ns):
+    """Cycle at whose end a raw change at t_ns is first sampled (rising edge
+    k samples it and ends cycle k - 1)."""
+    t_ps = int(round(t_ns * 1000))
+    return int(t_ps - bench.t_release - PERIOD_PS // 2) // PERIOD_PS + 1
+
+
+def mode0_transfer(wave, t_cs, first_edge, half, mosi_bits, miso_bits, skew=5):
+    """Mode 0, CS active low, bit 0's data before the assertion, each later
+    bit at the launch edge plus skew. Returns the sampling edge times and
+    the release time."""
+    wave.set(t_cs - 30, MOSI, mosi_bits[0])
+    wave.set(t_cs - 30, MISO, miso_bits[0])
+    wave.set(t_cs, CS, 0)
+    samples = []
+    for b in range(len(mosi_bits)):
+        rise = first_edge + 2 * b * half
+        if b:
+            wave.set(rise - half + skew, MOSI, mosi_bits[b])
+            wave.set(rise - half + skew, MISO, miso_bits[b])
+        wave.set(rise, SCLK, 1)
+        wave.set(rise + half, SCLK, 0)
+        samples.append(rise)
+    t_rel = samples[-1] + 2 * half
+    wave.set(t_rel, CS, 1)
+    return samples, t_rel
+
+
 class Wave:
     """Line events for the player, in absolute ns. Tracks the levels it set
     so that only changes are emitted."""

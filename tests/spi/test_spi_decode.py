@@ -18,8 +18,8 @@ BUILD = {
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
-from spi_bench import (TRIG_PULSE, BusCfg, GlbCfg, SpiBench, SpiRecord, split_words,
-                       word_value)
+from spi_bench import (TRIG_PULSE, BusCfg, GlbCfg, SpiBench, SpiRecord, mode0_transfer,
+                       sample_cycle, split_words, word_value)
 from model.spi_model import CS, MISO, MOSI, REC_BOTH, REC_MISO, REC_MOSI, SCLK
 from model.spi_unit_model import stale_by_timestamp
 
@@ -546,34 +546,6 @@ async def test_stray_cs_active_idle(dut):
     flagged = [SpiRecord.unpack(r) for r in records if SpiRecord.unpack(r).stray]
     assert len(flagged) == 4 and all(r.sof for r in flagged)
     bench.cover("cp_stray_cs_active_idle")
-
-
-def sample_cycle(bench, t_ns):
-    """Cycle at whose end a raw change at t_ns is first sampled (rising edge
-    k samples it and ends cycle k - 1)."""
-    t_ps = int(round(t_ns * 1000))
-    return int(t_ps - bench.t_release - 10_000) // 20_000 + 1
-
-
-def mode0_transfer(wave, t_cs, first_edge, half, mosi_bits, miso_bits, skew=5):
-    """Mode 0, CS active low, bit 0's data before the assertion, each later
-    bit at the launch edge plus skew. Returns the sampling edge times and
-    the release time."""
-    wave.set(t_cs - 30, MOSI, mosi_bits[0])
-    wave.set(t_cs - 30, MISO, miso_bits[0])
-    wave.set(t_cs, CS, 0)
-    samples = []
-    for b in range(len(mosi_bits)):
-        rise = first_edge + 2 * b * half
-        if b:
-            wave.set(rise - half + skew, MOSI, mosi_bits[b])
-            wave.set(rise - half + skew, MISO, miso_bits[b])
-        wave.set(rise, SCLK, 1)
-        wave.set(rise + half, SCLK, 0)
-        samples.append(rise)
-    t_rel = samples[-1] + 2 * half
-    wave.set(t_rel, CS, 1)
-    return samples, t_rel
 
 
 def signed_ts(ts):

@@ -17,43 +17,14 @@ BUILD = {
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
-from spi_bench import BusCfg, GlbCfg, SpiBench, SpiRecord, word_value
-from model.spi_model import CS, MISO, MOSI, SCLK
+from spi_bench import (BusCfg, GlbCfg, SpiBench, SpiRecord, mode0_transfer, sample_cycle,
+                       word_value)
 
-PERIOD_PS = 20_000
 WIDTH = 8
 
 
 def edge_ns(bench, k):
     return bench.edge_ps(k) / 1000
-
-
-def sample_cycle(bench, t_ns):
-    """Cycle at whose end a raw change at t_ns is first sampled (rising edge
-    k samples it and closes cycle k - 1)."""
-    t_ps = int(round(t_ns * 1000))
-    return int(t_ps - bench.t_release - PERIOD_PS // 2) // PERIOD_PS + 1
-
-
-def add_transfer(wave, t_cs, first_edge, half, mosi_bits, miso_bits, skew=5):
-    """Mode 0, CS active low: data of bit 0 before the assertion, each later
-    bit at the falling (launch) edge before its rising (sampling) edge plus
-    skew; returns the sampling edge times and the release time."""
-    wave.set(t_cs - 30, MOSI, mosi_bits[0])
-    wave.set(t_cs - 30, MISO, miso_bits[0])
-    wave.set(t_cs, CS, 0)
-    samples = []
-    for b in range(len(mosi_bits)):
-        rise = first_edge + 2 * b * half
-        if b:
-            wave.set(rise - half + skew, MOSI, mosi_bits[b])
-            wave.set(rise - half + skew, MISO, miso_bits[b])
-        wave.set(rise, SCLK, 1)
-        wave.set(rise + half, SCLK, 0)
-        samples.append(rise)
-    t_rel = samples[-1] + 2 * half
-    wave.set(t_rel, CS, 1)
-    return samples, t_rel
 
 
 def expected_records(bench, arm_cycle, words):
@@ -86,10 +57,10 @@ async def run_case(bench, name, len_before, len_after, cs_offset_ns, sclk_offset
     bits1 = [[rng.randrange(2) for _ in range(2 * WIDTH)] for _ in range(2)]
     bits2 = [[rng.randrange(2) for _ in range(WIDTH)] for _ in range(2)]
     t_cs1 = edge_ns(bench, a) + cs_offset_ns
-    samples1, t_rel1 = add_transfer(wave, t_cs1, edge_ns(bench, a) + sclk_offset_ns, half,
+    samples1, t_rel1 = mode0_transfer(wave, t_cs1, edge_ns(bench, a) + sclk_offset_ns, half,
                                     bits1[0], bits1[1])
     t_cs2 = t_rel1 + 2 * half + 600
-    samples2, t_rel2 = add_transfer(wave, t_cs2, t_cs2 + half + 7, half, bits2[0], bits2[1])
+    samples2, t_rel2 = mode0_transfer(wave, t_cs2, t_cs2 + half + 7, half, bits2[0], bits2[1])
     wave.t = t_rel2 + 4 * half
     task = cocotb.start_soon(bench.play(wave))
     while bench.cycle_now() < a:
