@@ -919,9 +919,11 @@ S2      ``trig_o`` no more than 3 clocks after the sampling     top-level test a
         edge of the last bit of a matching word as seen on      the model's edge
         the synchronized clock, the same for every mode, width  (``make test``)
         and pattern: 1 clock (filter off)
-clock   50 MHz on sky130hd, slow and fast corners               the block's ``make
-                                                                synth`` with
-                                                                ``flow/spi``, once
+clock   50 MHz on sky130hd, slow and fast corners               the block's own flow
+                                                                settings
+                                                                (``flow/spi``):
+                                                                ``make pnr
+                                                                BLOCK=spi``, once
 ======= ======================================================= =====================
 
 **S2 is missed for filter lengths 3 and more.** The delay of ``trig_o`` from

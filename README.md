@@ -10,11 +10,14 @@ reports, and a post-trigger count after which the capture stops by itself.
 Target clock: 50 MHz on sky130hd. The specification is `doc/spec.rst`.
 
 A companion block, **odeon-spi** (top `odeon_spi`, spec `doc/odeon_spi.rst`),
-decodes and triggers on one SPI bus and writes its records through the same
-capture buffer, controller and AXI4 writer. It has its own file list
-(`rtl/spi/odeon_spi.f`), tests (`tests/spi/`) and flow settings
-(`flow/spi/`); `make lint elab test` cover it. The units both blocks share
-are in `rtl/common/`, each block's own in `rtl/uart/` and `rtl/spi/`.
+decodes and triggers on one SPI bus (modes 0 to 3, words of 4 to 16 bits,
+masked word sequences on MOSI and MISO, the n-th word of a transfer, partial
+words) and writes its records through the same capture path. It has its own
+file list (`rtl/spi/odeon_spi.f`), tests (`tests/spi/`) and flow settings
+(`flow/spi/`); `make lint test elab formal` cover it. The units both blocks
+share, with `ot_capture_path` (capture buffer, controller and AXI4 writer
+wired together), are in `rtl/common/`; each block's own are in `rtl/uart/`
+and `rtl/spi/`.
 
 ## Layout
 
@@ -27,13 +30,13 @@ are in `rtl/common/`, each block's own in `rtl/uart/` and `rtl/spi/`.
 | `tests/run.py` | builds and runs every cocotb test on Verilator, in parallel, on fixed seeds |
 | `tests/unit/` | unit tests, one file per unit, and thin harnesses |
 | `tests/top/` | top-level testbench: harness, bench, tests |
-| `tests/common/` | AXI4 write flattening and protocol checker shared by the harnesses |
+| `tests/common/` | AXI4 write flattening and protocol checker shared by the harnesses; AXI ready stalls shared by the benches |
 | `tests/netlist/` | gate-level checks of the synthesized netlist (`make netlist`) |
-| `tests/spi/` | the SPI block's harness, bench and tests |
+| `tests/spi/` | the SPI block's unit tests (one per unit, with thin harnesses), top-level harness, bench and tests |
 | `tests/model/` | Python reference models of the receive path, trigger, capture path and SPI front end, written from the specifications |
 | `tests/cover/` | coverage run and report (`make coverage`): cover-point bind modules, exclusions, measured-figure points |
 | `tests/mutants/` | the deliberate-fault table and its runner (`make mutants`) |
-| `formal/` | SymbiYosys wrappers and tasks (`make formal`) |
+| `formal/` | SymbiYosys wrappers and tasks of both blocks' units (`make formal`) |
 | `tests/cases/`, `tests/fixtures/` | test inputs written by the project / taken from elsewhere (none needed so far) |
 | `flow/` | elaboration check (`elab.tcl`); each block's OpenROAD flow settings (`config.mk`) and constraints (`constraint.sdc`) in `flow/uart/` and `flow/spi/` |
 | `doc/spec.rst`, `doc/odeon_spi.rst` | specifications |
@@ -48,30 +51,42 @@ checks that the other tools are on PATH, then runs the test command:
 
     make lint test elab coverage formal mutants
 
-On this project's 8-core machine `.ci/run` took 34 minutes in a fresh clone
-with an empty HOME (with a layout running beside it): `make test` and
-`make coverage` each run the whole suite, `make formal` about a minute,
-`make mutants` a few minutes.
+On this project's 8-core machine `.ci/run` took 30 minutes in a fresh clone
+with an empty HOME, with two layouts running beside it; most of it is
+`make test` and `make mutants`, while `make coverage` took seconds (it
+merged the data `make test` wrote) and `make formal` under a minute of
+proof time.
 
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
   `-Wextra -Werror` on each block's file list, Verible's format check on all
   SystemVerilog in `rtl/`, `tests/` and `formal/`.
-* `make test`: all unit and top-level tests; `python3 tests/run.py FILTER`
-  runs those whose name contains FILTER. Builds use random initial state
+* `make test`: all unit and top-level tests of both blocks, built with
+  Verilator `--coverage-line --coverage-user` and the cover-point bind
+  modules, so that `make coverage` can use their data; `python3
+  tests/run.py FILTER` runs those whose name contains FILTER (with coverage
+  only if `--coverage` is given). Builds use random initial state
   (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on; each
   test has a fixed seed derived from its name. A test listed in
   `tests/known_failures.txt` is reported but does not fail the run (none is
-  listed).
+  listed). Every run of `tests/run.py` writes `manifest.json` beside the
+  builds (`build/test`, or `$OT_BUILD_DIR/test`): coverage on or off, the
+  filters, each job with its result and its `coverage.dat` digest, the
+  digest of every file of `rtl/` and `tests/` at the start, and any file
+  that changed during the run.
 * `make elab`: Yosys reads each block's whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
 * `make formal`: every task of `formal/*.sby` (SymbiYosys, PDR or
   k-induction, unbounded); one line per property; fails on a failed,
   undecided, timed-out or errored task. The properties, the wrappers'
   assumptions and the parameters proved are in the spec, section 10.1.
-* `make coverage`: the whole test suite again with Verilator
-  `--coverage-line --coverage-user` (`tests/run.py --coverage`), every
-  `coverage.dat` merged with `verilator_coverage` into an lcov file; prints
-  line and branch figures per `rtl/` unit and in total and fails below 90%,
+* `make coverage`: takes the data of the last `make test` if its manifest
+  shows it is this tree's and complete (every test whose build holds a unit
+  of `rtl/uart/odeon_trig.f` ran all its cases with coverage and passed,
+  each `coverage.dat` is that run's, no file of `rtl/` or `tests/` changed
+  during the run or since); otherwise it prints why on one line and runs
+  those tests again with `tests/run.py --coverage`. Every `coverage.dat` is
+  merged with `verilator_coverage` into an lcov file; prints
+  line and branch figures per odeon_trig unit (shared ones included) and in total and fails below 90%,
   on a missing report or an unparsed line. Verilator keys each point by
   module variant (one per parameter set) and instance, so the merged data is
   first summed per source point (`by_source.dat`) and a line or branch
@@ -134,17 +149,19 @@ The integrator's obligations are in the spec, section 1.4.
 | T3 glitches | pulses under two ticks never start a frame or change a bit | at 16x: no frame from 120 pulses on an idle line, no bit changed in 240 frames with such a pulse; at 8x: no bit changed in 1,040 frames, each with one such pulse, every bit position and tick phase 13 times, and no frame from 200 pulses on an idle line | `make test` (`test_channel_rx` variants `os16`, `t3_os8`; `test_glitch_filter`) |
 | tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
 | coverage | 90% of lines and branches, every test-plan point | 813/813 lines and 336/336 branches of the `odeon_trig` units (one exclusion: the receiver's unreachable default state arm); all 63 test-plan points hit | `make coverage` |
-| formal | key control properties proved | 56 properties proved unbounded (PDR or k-induction) and 17 cover points reached, on unit wrappers at small parameters (spec 10.1) | `make formal` |
+| formal | key control properties proved | odeon_trig's and the shared units: 41 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 18 cover points reached, on unit wrappers at small parameters (spec 10.1) | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations (7 diodes inserted); worst setup slack +7.07 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 300,717 um^2 of cells after synthesis, 32,990 instances with fill and taps (6,917 flops) | `make pnr` (run once, outside CI, on this RTL: the `rtl/` of release 1.0) |
-| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations (7 diodes inserted); worst setup slack +7.07 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 300,717 um^2 of cells after synthesis, 32,990 instances with fill and taps (6,917 flops) | `make pnr` (run once, outside CI, on release 1.0's RTL before the shared units moved to `rtl/common/` and into `ot_capture_path`: the same logic, but `make synth` of the RTL now gives 299,960 um^2, so the layout is not this RTL's) |
+| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
-| SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L | `make test` (`test_spi_decode`) |
+| SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
+| SPI formal | (as above) | 37 properties (and 11 lemmas) of the SPI units proved unbounded, 20 cover points reached (`doc/odeon_spi.rst` 10.1) | `make formal` |
+| SPI clock | 50 MHz on sky130hd, slow and fast corners | no router DRC violation after detailed routing, 0 antenna violations (34 diodes inserted); worst setup slack +5.53 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 238,334 um^2 of cells after synthesis, 24,792 cell instances with taps, without fill (5,716 flops) | `make pnr BLOCK=spi` (run once, outside CI, on the SPI RTL before its last change: the arm window and stray-edge rules of spec 4.4 and 4.5) |
 
 What release 1.0 was checked by: `.ci/run` (the test command above) in a
-fresh clone, and `make pnr` then `make netlist` once on the same `rtl/`. Not
-run for it: odeon-spi's synthesis or layout (the SPI block is a companion
-block in progress, not part of release 1.0).
+fresh clone, and `make pnr` then `make netlist` once on its RTL as it was
+before the shared units moved into `rtl/common/` and `ot_capture_path`. The
+layout and the netlist check have not been run on the RTL as it is now.
 
 ## Known issues
 
@@ -156,6 +173,11 @@ block in progress, not part of release 1.0).
 - The writer issues a burst at most every third cycle (its address arithmetic is pipelined): no limit at BURST_LEN 16, one beat in three cycles at BURST_LEN 1.
 - `test_top_ts_wrap` deposits the controller's timestamp counter; Verilator ignores the scope of `$assertoff`, so every assertion in the design is off for the few cycles around the deposit.
 - Formal: the writer is proved at BURST_LEN 4, MAX_OUTSTANDING 2 (its default parameters did not finish within the target's time limit); the trigger address value is checked in simulation only, its valid flag is proved.
-- odeon-spi: the trigger latency is 1 + L clocks with a line filter of length L, so its 3-clock figure holds for L up to 2; its record timestamp is 35 bits (wraps after 687 s); stray clock edges are counted and flagged but trigger nothing; its units other than the line filter are tested through its top only; cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the bench supplies the two cocotb 1.x names it needs; its own `make synth` has not been run.
-- The shared units (synchronizer and RAM wrappers, buffer, controller, writer) still sit in `rtl/` beside the UART block's own units rather than in a folder of their own.
-- `make pnr` and `make netlist` are not part of CI: their figures above are from one run and are not re-measured per landing.
+- odeon-spi S2 is missed with a line filter of length 3 or more: the trigger comes 1 + L clocks after the synchronized sampling edge (4 to 16 clocks), since a filtered edge shows only after L samples; with the filter off or at L 1 and 2 it is met.
+- odeon-spi records keep 35 bits of the timestamp (they wrap after 687 s; a reader unwraps them in order, spec 6.1).
+- odeon-spi: a word's two records (MOSI and MISO) are separate records for the capture path, so the pre-trigger discard, `post_count` or a full-buffer drop can keep one without the other; a reader pairs them by timestamp and line.
+- odeon-spi: stray clock edges are counted and flagged on the next transfer's first word but trigger nothing; an arm clears `stray_cnt_o` but not that flag, so a capture's first word can carry it for edges before the arm.
+- odeon-spi bad input: a chip-select setup violation together with a filter length that grows in the same cycle can put one word's timestamp early by the growth and out of order (spec 9); the packer's timestamp-order assertion would stop such a simulation.
+- odeon-spi is not in `make coverage` or `make mutants`: its test plan's cover points are named by the tests that exercise them, not measured.
+- cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
+- `make pnr` and `make netlist` are not part of CI: their figures above are from one run and are not re-measured per landing; odeon_trig's were measured before the shared units moved into `rtl/common/` and `ot_capture_path` (its synthesized area changed from 300,717 to 299,960 um^2), odeon-spi's before its last change of the arm window and stray-edge rules, and odeon-spi has had no `make netlist` check.
