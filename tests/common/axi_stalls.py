@@ -11,6 +11,7 @@ def stalls(self, aw=None, w=None, b=None):
     for channel, gen in ((self.ram.aw_channel, aw), (self.ram.w_channel, w),
                          (self.ram.b_channel, b)):
         channel.set_pause_generator(gen)
+        # Removing a generator leaves its last value; an idle channel must not stay paused.
         if gen is None:
             channel.pause = False
 

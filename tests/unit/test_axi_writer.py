@@ -27,6 +27,8 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiWriteBus, AxiRamWrite
 from cocotbext.axi.constants import AxiResp
 
+from common import axi_stalls
+from common.axi_stalls import stall_gen
 from model.capture_model import TrigAddrModel
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
@@ -46,12 +48,6 @@ FLAG_LAG = 2
 ISSUE_SLACK = 8
 GUARD_BYTES = 64
 GUARD_FILL = 0xA5
-
-
-def stall_gen(rng, prob):
-    """Random ready stalls: True (paused) with the given probability."""
-    while True:
-        yield rng.random() < prob
 
 
 def block_stall_gen(rng, low_len, high_len, free_len):
@@ -134,13 +130,7 @@ class WriterBench:
             self.covers.add(name)
             self.log.info("cover: %s", name)
 
-    def stalls(self, aw=None, w=None, b=None):
-        for channel, gen in ((self.ram.aw_channel, aw), (self.ram.w_channel, w),
-                             (self.ram.b_channel, b)):
-            channel.set_pause_generator(gen)
-            # Removing a generator leaves its last value; an idle channel must not stay paused.
-            if gen is None:
-                channel.pause = False
+    stalls = axi_stalls.stalls
 
     # ------------------------------------------------------------ session
     def _reset_session(self, base, size, timeout):
