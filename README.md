@@ -151,7 +151,7 @@ The integrator's obligations are in the spec, section 1.4.
 | coverage | 90% of lines and branches, every test-plan point | 813/813 lines and 336/336 branches of the `odeon_trig` units (one exclusion: the receiver's unreachable default state arm); all 63 test-plan points hit | `make coverage` |
 | formal | key control properties proved | odeon_trig's and the shared units: 41 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 18 cover points reached, on unit wrappers at small parameters (spec 10.1) | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations (7 diodes inserted); worst setup slack +7.07 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 300,717 um^2 of cells after synthesis, 32,990 instances with fill and taps (6,917 flops) | `make pnr` (run once, outside CI, on release 1.0's RTL before the shared units moved to `rtl/common/` and into `ot_capture_path`: the same logic, but `make synth` of the RTL now gives 299,960 um^2, so the layout is not this RTL's) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations (32 diodes inserted); worst setup slack +6.16 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 299,960 um^2 of cells after synthesis, 32,969 cell instances with taps, without fill (6,917 flops) | `make pnr` (run once, outside CI, on this RTL) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
@@ -159,9 +159,9 @@ The integrator's obligations are in the spec, section 1.4.
 | SPI clock | 50 MHz on sky130hd, slow and fast corners | no router DRC violation after detailed routing, 0 antenna violations (34 diodes inserted); worst setup slack +5.53 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 238,334 um^2 of cells after synthesis, 24,792 cell instances with taps, without fill (5,716 flops) | `make pnr BLOCK=spi` (run once, outside CI, on the SPI RTL before its last change: the arm window and stray-edge rules of spec 4.4 and 4.5) |
 
 What release 1.0 was checked by: `.ci/run` (the test command above) in a
-fresh clone, and `make pnr` then `make netlist` once on its RTL as it was
-before the shared units moved into `rtl/common/` and `ot_capture_path`. The
-layout and the netlist check have not been run on the RTL as it is now.
+fresh clone, and `make pnr` then `make netlist` once on the RTL as it is now
+(after the shared units moved into `rtl/common/` and `ot_capture_path`; the
+layout of release 1.0's first form gave +7.07 ns setup and +0.12 ns hold).
 
 ## Known issues
 
@@ -180,4 +180,4 @@ layout and the netlist check have not been run on the RTL as it is now.
 - odeon-spi bad input: a chip-select setup violation together with a filter length that grows in the same cycle can put one word's timestamp early by the growth and out of order (spec 9); the packer's timestamp-order assertion would stop such a simulation.
 - odeon-spi is not in `make coverage` or `make mutants`: its test plan's cover points are named by the tests that exercise them, not measured.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
-- `make pnr` and `make netlist` are not part of CI: their figures above are from one run and are not re-measured per landing; odeon_trig's were measured before the shared units moved into `rtl/common/` and `ot_capture_path` (its synthesized area changed from 300,717 to 299,960 um^2), odeon-spi's before its last change of the arm window and stray-edge rules, and odeon-spi has had no `make netlist` check.
+- `make pnr` and `make netlist` are not part of CI: their figures above are from one run and are not re-measured per landing; odeon-spi's layout ran before its last change of the arm window and stray-edge rules, and odeon-spi has had no `make netlist` check.
