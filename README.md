@@ -161,7 +161,7 @@ The integrator's obligations are in the spec, section 1.4.
 What release 1.0 was checked by: `.ci/run` (the test command above) in a
 fresh clone, and `make pnr` then `make netlist` once on the RTL as it is now
 (after the shared units moved into `rtl/common/` and `ot_capture_path`; the
-layout of release 1.0's first form gave +7.07 ns setup and +0.12 ns hold).
+layout before that move gave +7.07 ns setup and +0.12 ns hold).
 
 ## Known issues
 
