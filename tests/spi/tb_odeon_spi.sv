@@ -70,38 +70,11 @@ module tb_odeon_spi #(
     output logic                m_axi_bready
 );
 
-  localparam int unsigned PatLsb = 19;
-  localparam int unsigned WordBits = 16;
-  localparam int unsigned ArrayBits = 4 * WordBits;
-
   os_pkg::os_cfg_t  cfg;
   ot_pkg::axi_req_t axi_req;
   ot_pkg::axi_rsp_t axi_rsp;
 
-  // Flat layout, LSB first: enable 0, mode 2:1, cs_pol 3, lsb_first 4,
-  // width 9:5, filter_len 13:10, rec_lines 15:14, pat_len 18:16, then
-  // pat_mosi, mask_mosi, pat_miso, mask_miso (4 x 16 each, word 0 lowest),
-  // trig_partial_en 275, trig_word_n 283:276.
-  always_comb begin
-    cfg                = '0;
-    cfg.bus.enable     = bus_cfg_i[0];
-    cfg.bus.mode       = bus_cfg_i[2:1];
-    cfg.bus.cs_pol     = bus_cfg_i[3];
-    cfg.bus.lsb_first  = bus_cfg_i[4];
-    cfg.bus.width      = bus_cfg_i[9:5];
-    cfg.bus.filter_len = bus_cfg_i[13:10];
-    cfg.bus.rec_lines  = os_pkg::rec_lines_e'(bus_cfg_i[15:14]);
-    cfg.bus.pat_len    = bus_cfg_i[18:16];
-    for (int i = 0; i < 4; i++) begin
-      cfg.bus.pat_mosi[i]  = bus_cfg_i[PatLsb+i*WordBits+:WordBits];
-      cfg.bus.mask_mosi[i] = bus_cfg_i[PatLsb+ArrayBits+i*WordBits+:WordBits];
-      cfg.bus.pat_miso[i]  = bus_cfg_i[PatLsb+2*ArrayBits+i*WordBits+:WordBits];
-      cfg.bus.mask_miso[i] = bus_cfg_i[PatLsb+3*ArrayBits+i*WordBits+:WordBits];
-    end
-    cfg.bus.trig_partial_en = bus_cfg_i[PatLsb+4*ArrayBits];
-    cfg.bus.trig_word_n     = bus_cfg_i[PatLsb+4*ArrayBits+1+:8];
-    cfg.glb                 = glb_cfg_i;
-  end
+  assign cfg = '{bus: spi_cfg_flat::unpack(bus_cfg_i), glb: glb_cfg_i};
 
   assign lines_o = {
     spi_miso ^ glitch_miso_i,

@@ -12,7 +12,8 @@ legal) are checked beside the model.
 """
 BUILD = {
     "toplevel": "tb_os_cfg_shadow",
-    "sources": ["rtl/common/ot_pkg.sv", "rtl/spi/os_pkg.sv", "rtl/spi/os_cfg_shadow.sv",
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/spi/os_pkg.sv",
+                "tests/spi/spi_cfg_flat.sv", "rtl/spi/os_cfg_shadow.sv",
                 "tests/spi/tb_os_cfg_shadow.sv"],
     "timeout_s": 300,
 }

@@ -10,7 +10,7 @@ timestamp order.
 """
 BUILD = {
     "toplevel": "tb_odeon_spi",
-    "sources": ["rtl/spi/odeon_spi.f", "tests/spi/tb_odeon_spi.sv"],
+    "sources": ["rtl/spi/odeon_spi.f", "tests/spi/spi_cfg_flat.sv", "tests/spi/tb_odeon_spi.sv"],
     "timeout_s": 600,
 }
 

@@ -14,7 +14,7 @@ transfers per mode, then a probe beyond the limit (not a target).
 """
 BUILD = {
     "toplevel": "tb_odeon_spi",
-    "sources": ["rtl/spi/odeon_spi.f", "tests/spi/tb_odeon_spi.sv"],
+    "sources": ["rtl/spi/odeon_spi.f", "tests/spi/spi_cfg_flat.sv", "tests/spi/tb_odeon_spi.sv"],
     "timeout_s": 900,
     # modes 2 and 3 run at a small legal parameter set: the capture path
     # then carries the 4,000 transfers in two-beat bursts, one at a time

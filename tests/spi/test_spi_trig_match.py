@@ -12,7 +12,8 @@ that keeps the words' match vectors.
 """
 BUILD = {
     "toplevel": "tb_os_trig_match",
-    "sources": ["rtl/common/ot_pkg.sv", "rtl/spi/os_pkg.sv", "rtl/spi/os_trig_match.sv",
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/spi/os_pkg.sv",
+                "tests/spi/spi_cfg_flat.sv", "rtl/spi/os_trig_match.sv",
                 "tests/spi/tb_os_trig_match.sv"],
     "timeout_s": 300,
 }
