@@ -63,6 +63,11 @@ def tree_digests():
             if path.is_file() and "__pycache__" not in path.parts}
 
 
+def build_dir_of(stem, variant):
+    """The build and run folder of one job: test file stem and variant."""
+    return BUILD_ROOT / f"{stem}.{variant}"
+
+
 def read_build(path):
     tree = ast.parse(path.read_text(), str(path))
     for node in tree.body:
@@ -122,7 +127,7 @@ def run_one(path_str, variant_name):
                    if v["name"] == variant_name)
     params = dict(build.get("parameters", {}))
     params.update(variant.get("parameters", {}))
-    build_dir = BUILD_ROOT / f"{path.stem}.{variant_name}"
+    build_dir = build_dir_of(path.stem, variant_name)
     seed = zlib.crc32(f"{path.stem}:{variant_name}".encode()) & 0x7FFFFFFF
     sources = expand_sources(build["sources"])
     build_args = VERILATOR_ARGS + build.get("build_args", [])
@@ -180,7 +185,7 @@ def on_signal(number, _frame):
 
 def launch(job, cases=None):
     path, variant, name = job
-    build_dir = BUILD_ROOT / f"{path.stem}.{variant}"
+    build_dir = build_dir_of(path.stem, variant)
     build_dir.mkdir(parents=True, exist_ok=True)
     results = build_dir / "results.xml"
     for stale in (results, build_dir / "coverage.dat"):

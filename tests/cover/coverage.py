@@ -76,7 +76,7 @@ def stale_reason():
             return "the last test run had coverage off"
         for path, variant, name in coverage_jobs():
             job = manifest["jobs"].get(name)
-            dat = run.BUILD_ROOT / f"{path.stem}.{variant}" / "coverage.dat"
+            dat = run.build_dir_of(path.stem, variant) / "coverage.dat"
             if job is None:
                 return f"the last test run did not run {name}"
             if not job["all_cases"]:
@@ -188,7 +188,7 @@ def test_passed(name):
     """test:variant (all its cases) or test:variant::case passed in this run."""
     job, _, case_name = name.partition("::")
     stem, _, variant = job.partition(":")
-    results = run.BUILD_ROOT / f"{stem}.{variant}" / "results.xml"
+    results = run.build_dir_of(stem, variant) / "results.xml"
     if not results.exists():
         return False
     cases = [case for case in ET.parse(results).getroot().iter("testcase")
@@ -302,7 +302,7 @@ def main():
     OUT_DIR.mkdir(parents=True, exist_ok=True)
     dats = []
     for path, variant, name in coverage_jobs():
-        dat = run.BUILD_ROOT / f"{path.stem}.{variant}" / "coverage.dat"
+        dat = run.build_dir_of(path.stem, variant) / "coverage.dat"
         if not dat.exists():
             errors.append(f"{name}: no coverage.dat")
         else:
