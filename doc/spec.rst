@@ -59,7 +59,9 @@ OVERSAMPLE       16      8 or 16           ticks per bit
 ACC_W            24      16..32            tick accumulator width; a channel uses
                                            the low ACC_W bits of ``baud_inc``
 PRE_DEPTH        32      1..32, a power    pre-trigger records kept; buffer depth is
-                         of two            2 x PRE_DEPTH entries, at most 4,096 bits
+                         of two            2 x max(PRE_DEPTH, N_CH rounded up to a
+                                           power of two) entries, at most 4,096 bits
+                                           (section 7.1)
 BURST_LEN        16      1..PRE_DEPTH      beats in a full AXI burst
 MAX_OUTSTANDING  2       1..2              AXI write bursts awaiting a response
 AW_ID            0       4 bits            AWID of every burst
@@ -308,30 +310,60 @@ Two flops on every clock, both reset to 1 (idle line). ``sync`` in cycle n is
 ---------------------------------------
 
 The saturating two-bit counter of "UART Communication Link Implementation with
-Verilog HDL on FPGA", section "UART Receiver", stepped only on ticks. ``cnt``
-resets to 3 and ``line`` (the filtered output) to 1. On a tick::
+Verilog HDL on FPGA", section "UART Receiver", stepped only on ticks, with
+one clock sample more to a flip. ``cnt`` resets to 3, ``line_q`` to 1,
+``prev`` (``sync`` one cycle earlier) to 1, ``pre[1:0]`` (``prev`` at each
+of the last two ticks, ``pre[0]`` the newer) to ``2'b11`` and ``flip_wait``
+to 0. The output is::
+
+    line = flip_wait ? sync : line_q
+
+In a cycle with ``flip_wait`` set (the flip of the last tick waits for this
+sample): if ``sync != line_q`` the flip completes, ``line_q <= sync`` and
+``cnt`` saturates at that level; otherwise it is abandoned and ``cnt``
+stays one short of it. ``flip_wait`` clears. Then, on a tick (in a ``flip_wait``
+cycle from the count just decided), with ``v`` the level a saturation
+would flip to::
 
     cnt_next = (sync == 1) ? min(cnt + 1, 3) : max(cnt - 1, 0)
-    cnt  <= cnt_next
-    line <= (cnt_next == 3) ? 1 : (cnt_next == 0) ? 0 : line
+    flip     = cnt_next == (v ? 3 : 0) and v != line_q
+    flip & pre[1] == v   ->  line_q <= v, cnt <= cnt_next
+    flip & pre[1] != v   ->  cnt <= one short of cnt_next (2 or 1), flip_wait <= 1
+    otherwise            ->  cnt <= cnt_next
+    pre <= {pre[0], prev}
 
-Off ticks both hold. A flip needs three net samples of the new level since
-the last flip, so a pulse shorter than two tick periods (sampled at most
-twice) never flips ``line`` by itself: such a pulse on an idle line never
-starts a frame (the first half of target 3). On a clean line both edge
-polarities flip ``line`` on the third tick sample of the new level, so bit
-centres are preserved. A pulse next to a real edge does move that edge's flip:
-up to four ticks later (a pulse of the old level in the first samples of the
-new bit) or two earlier (a pulse of the new level just before the edge). At
-OVERSAMPLE = 16 the sample point, eight ticks from either edge, absorbs that;
-at OVERSAMPLE = 8 it would not, and the receiver takes its bit values from
-the synchronized line instead (section 4.3, "Sampling at OVERSAMPLE = 8").
+Off ticks ``cnt``, ``line_q`` and ``pre`` hold; ``prev`` follows ``sync``
+every cycle. A flip therefore needs three net tick samples of the new level
+and one clock sample of it beyond the three ticks that ended the count:
+the clock before the tick two ticks back, or the clock after the third.
+
+**Pulses under two ticks.** Three consecutive ticks span ``floor(2P)`` or
+``ceil(2P)`` clocks (P the tick period in clocks, section 3), and a pulse
+shorter than 2P clocks is seen on at most ``ceil(2P)`` clock samples. Such a
+pulse reaches three tick samples only when it starts on the clock of the
+first and ends on the clock of the third, so it covers no clock sample
+beyond them and never flips the output: on an idle line it never starts a
+frame, and in a bit it never changes the bit at OVERSAMPLE = 16 (the first
+half of target 3; the second, at 8x, is the vote of section 4.3).
+
+**Edges.** On a clean line both edge polarities flip on the third tick
+sample of the new level: at that tick when the new level was already on the
+clock before the first of the three, else in the next cycle through
+``line = sync``, which the receiver sees in the same cycle as it would a flip
+at the tick. So ``line`` is the same in every cycle as the plain counter's on
+a clean line, and bit centres are preserved. A pulse next to a real edge
+does move that edge's flip: up to four ticks later (a pulse of the old level
+in the first samples of the new bit) or two earlier (a pulse of the new
+level just before the edge). At OVERSAMPLE = 16 the sample point, eight
+ticks from either edge, absorbs that; at OVERSAMPLE = 8 it would not, and the
+receiver takes its bit values from the synchronized line instead (section
+4.3, "Sampling at OVERSAMPLE = 8").
 
 4.3 Receiver (``ot_uart_rx``)
 ----------------------------
 
-The receiver sees the filtered ``line`` (the flop's value in the current cycle,
-i.e. before any update made by this cycle's tick) and counts ticks with
+The receiver sees the filtered ``line`` (the filter's output in the current
+cycle, section 4.2: before any update made by this cycle's tick) and counts ticks with
 ``tcnt``. Let OS = OVERSAMPLE and HALF = OS/2; NB = data_bits (5..9). The
 **sample value** ``bv`` is what the start re-qualification and every data,
 parity and stop sample read: ``bv = line`` at OS = 16, the majority vote of
@@ -440,20 +472,35 @@ from 0::
 ticks next to an edge moves the filter's flip by up to four (section 4.2): a
 sample of ``line`` at a fixed distance from the flip can then land in the
 neighbouring bit. At OS = 8 the receiver therefore anchors the bit timing
-at the raw start edge and votes each sample from the synchronized line. Two
-registers, updated on every tick in every state, also in the HUNT→START
-cycle (reset values in brackets):
+at the raw start edge and votes each sample from the synchronized line.
+Three registers, updated on every tick in every state, also in the
+HUNT→START cycle (reset values in brackets):
 
 * ``hist[3:0]`` (``4'b1111``): the four previous tick samples of ``sync``,
   ``hist[0]`` the newest. On a tick: ``hist <= {hist[2:0], sync}``.
+* ``phist[3:0]`` (``4'b1111``): for each of them the clock sample before
+  it, ``sync_prev`` at its tick (section 4.4). On a tick: ``phist <=
+  {phist[2:0], sync_prev}``.
 * ``age`` (3 bits, 4): ticks since the raw start edge, saturating at 4. On a
   tick: ``age <= 0`` if ``sync == 0`` and ``hist[2:0] == 3'b111`` (the first
   low sample after three high ones), else ``age <= min(age + 1, 4)``.
 
-In every cycle::
+In every cycle, with the five votes ``s = {hist[3], hist[2], hist[1],
+hist[0], sync}`` (oldest first) and ``p = {phist[3], phist[2], phist[1]}``
+the clock samples before the first three::
 
-    bv   = majority(sync, hist[0], hist[1], hist[2], hist[3])   (1: three or more ones)
-    lead = min(age, 4) - 2                                      (read in the HUNT→START cycle)
+    bv   = majority(s)                        (1: three or more ones)
+    bv   = !bv  if exactly three votes are bv, they are consecutive,
+                s[j], s[j+1], s[j+2], and p[j] != bv
+    lead = min(age, 4) - 2                    (read in the HUNT→START cycle)
+
+The exception is section 4.2's extra clock sample: three votes of one level
+count as a majority only when that level also held on the clock before the
+first of them, or a fourth vote has it. A pulse shorter than two ticks that
+covers three tick samples starts on the clock of the first (section 4.2),
+so it never outvotes the bit: the second half of target 3 at OVERSAMPLE =
+8. On a clean line the exception moves a decision only when an edge inside
+the five votes falls on the very clock of a tick sample, by that one clock.
 
 ``bv`` is read only on sample ticks; there it votes the tick sample of that
 cycle and the four before it. ``age`` is at least 2 in every HUNT→START cycle
@@ -518,12 +565,26 @@ HUNT.
 
 ``ot_capture_ctrl`` keeps a free-running 40-bit counter ``ts`` (section 7),
 shared by all channels. Each channel keeps a third flop ``sync_prev`` of the
-synchronized line and an edge register that loads ``ts`` in every cycle in
-which ``sync == 0 && sync_prev == 1``, in every receiver state. On the
-HUNT→START cycle the edge register is copied into the frame's timestamp, so
-later edges (a glitch inside the frame) never move it, and a real start edge
-that falls while a false start is being rejected is the one the next frame
-takes.
+synchronized line and an edge register that takes the **start edge**: the
+first falling edge (``sync == 0 && sync_prev == 1``) after the line has been
+high long enough for the filter to pass it. In every receiver state:
+
+* ``high_ticks`` (2 bits, reset 3) counts the tick samples of the present
+  high run of ``sync``: 0 in a cycle with ``sync == 0``, else ``+1`` on a
+  tick, saturating at 3.
+* ``edge_lock`` (reset 0) sets when the edge register loads and clears in a
+  cycle with ``high_ticks == 3 && sync == 1`` (a high run over three tick
+  samples and one clock more, section 4.2).
+* The edge register loads ``ts`` on a falling edge while ``edge_lock`` is 0.
+
+On the HUNT→START cycle the edge register is copied into the frame's
+timestamp. So a pulse shorter than two ticks inside the start bit, which
+never flips the filter, never moves the timestamp either; later edges (a
+glitch inside the frame) never move it; and a real start edge that falls
+while a false start is being rejected, after the false start's line has been
+high again for three ticks, is the one the next frame takes. A low pulse
+less than three ticks before the real edge makes the pulse's edge the start
+edge.
 
 The record's timestamp is that value minus ``TsSyncLatency`` (= 2, the
 synchronizer's latency), taken modulo 2^40 by the packer. It therefore equals
@@ -538,7 +599,8 @@ arm takes effect and the two after it (an edge latched then was sampled on
 ``rx_i`` before the new count began). In the channel:
 
 * an edge latched during ``ts_clear`` (or latched before it and not replaced
-  since) is *stale*;
+  since: a falling edge while ``edge_lock`` is set replaces nothing) is
+  *stale*;
 * a frame that starts on a stale edge, or is in progress or completes during
   ``ts_clear``, is **dropped whole**: the receiver still follows it on the
   line, but it raises no ``data_done``, no stop strobe (so no ``hit`` and no
@@ -745,8 +807,10 @@ packing order, not in timestamp order.
 7.1 Buffer (``ot_rec_ring`` on ``ot_ram_1r1w``)
 -----------------------------------------------
 
-2 x PRE_DEPTH entries of 64 bits (64 x 64 = 4,096 bits by default, exactly
-the on-chip array limit), in flops behind ``ot_ram_1r1w`` (one write port; one read port whose
+DEPTH = 2 x max(PRE_DEPTH, S) entries of 64 bits, where S is N_HIT x
+ITEM_MAX (section 7.4; N_CH for odeon-trig) rounded up to a power of two
+(64 x 64 = 4,096 bits by default, exactly the on-chip array limit), in
+flops behind ``ot_ram_1r1w`` (one write port; one read port whose
 data appears the cycle after the read request; a read of the address being
 written returns the old entry). Three pointers with a wrap bit: write ``wp``,
 read ``rp`` (next entry to hand to the writer) and commit ``cp`` (oldest entry
@@ -765,15 +829,18 @@ PRETRIG         if ``pre_depth == 0``: discarded. Else written; if ``held``
                 was already ``pre_depth`` the oldest is discarded
                 (``rp`` and ``cp`` advance by one, not a loss). The writer
                 sees ``avail = 0`` in PRETRIG.
-TRIGGERED       written if ``held < 2 x PRE_DEPTH``; else **dropped**: the drop count
+TRIGGERED       written if ``held < DEPTH``; else **dropped**: the drop count
                 (saturating at 7) rises and ``ovf_o`` is set. The next written
                 record carries ``lost = 1`` and ``lost_count``, and the count
                 clears.
 =============== =============================================================
 
 So before the trigger the ring keeps the newest ``pre_depth`` records; after
-it, the remaining 2 x PRE_DEPTH - pre_depth entries (at least PRE_DEPTH) are
-elasticity for memory stalls. Drops just before the end of a capture may show
+it, the remaining DEPTH - pre_depth entries (at least DEPTH / 2) are
+elasticity. They hold at least one item of every front-end lane (S
+records), which can all complete in the same cycles while the writer has
+freed nothing yet: with a memory that never stalls no record is dropped, for
+every legal parameter set. Only memory backpressure drops records. Drops just before the end of a capture may show
 only in ``ovf_o``: the next record, which would carry ``lost``, may be one
 that is not taken. ``cp`` advances by a burst's length on its OKAY response.
 Arming clears all pointers, the drop count and ``ovf_o``.
@@ -888,10 +955,11 @@ effect:
   first cycle in TRIGGERED or FLUSH with ``stored_trig | dropped_trig``
   (section 7.1). The trigger record is therefore the first record with its
   ``trigger`` bit that the buffer takes, written or dropped for a full buffer.
-  A dropped one (possible only when more records than the buffer's free
-  entries complete between the trigger event and the trigger frame's push,
-  e.g. at PRE_DEPTH 1 with several channels) still starts the count, so the
-  capture ends on its count; ``trig_lost`` (combinational: that drop, in that
+  A dropped one still starts the count, so the capture ends on its count
+  (with the buffer of section 7.1 it is never dropped for the front ends of
+  this project, which complete at most one item per lane between the
+  trigger event and the trigger record's push; the rule covers a front end
+  that completes more); ``trig_lost`` (combinational: that drop, in that
   first cycle) tells the writer, whose ``trig_addr_valid_o`` then stays low
   for the capture, and ``ovf_o`` and the next record's ``lost`` show the drop.
 * ``post_left`` (32 bits): loaded with the ``post_count`` being latched at
@@ -977,9 +1045,11 @@ and the latched ``glb_cfg_o`` fields ``ring_base`` (the writer takes
 ``ring_base_o``), ``trig_mode``, ``post_count`` and ``trig_count`` (the
 controller uses its own latched copy).
 
-The unit stops at elaboration on N_HIT below 1, and on PRE_DEPTH, BURST_LEN
-or MAX_OUTSTANDING outside the legal sets of section 1.1 (BURST_LEN also at
-most 256, the AXI4 limit); it gives the writer ``PTR_W`` (section 12).
+The unit stops at elaboration on N_HIT below 1, on N_HIT x ITEM_MAX above
+32 (the buffer would pass 4,096 bits), and on PRE_DEPTH, BURST_LEN or
+MAX_OUTSTANDING outside the legal sets of section 1.1 (BURST_LEN also at
+most 256, the AXI4 limit); it gives the buffer its DEPTH (section 7.1) and
+the writer ``PTR_W`` (section 12).
 
 7.5 Items of several records
 ----------------------------
@@ -1015,7 +1085,7 @@ PRETRIG         written if ``pre_depth != 0``. Before each record of it is
                 that the trigger cuts is completed after it with no
                 discard, so the records before the trigger item may number
                 up to ITEM_MAX - 1 more.
-TRIGGERED, and  written if ``held + push_len <= 2 x PRE_DEPTH`` (a ``push_len``
+TRIGGERED, and  written if ``held + push_len <= DEPTH`` (a ``push_len``
 FLUSH after a   of 0 reads as 1); else the whole item is **dropped**: the drop
 disarm (with    count (saturating at 7) rises by one (it counts items),
 ``push_capt``)  ``ovf_o`` sets, and the next written head carries ``lost``
@@ -1068,7 +1138,7 @@ The buffer's cycle rules, all flops reset 0:
 * The oldest item is the one being written when ``item_busy`` is 1 and
   ``cp == item_wp``; else it is complete.
 * A per-entry flag array holds the ``item_cont`` bit of each written record
-  (2 x PRE_DEPTH flops); the oldest item's length for the pre-trigger discard
+  (DEPTH flops); the oldest item's length for the pre-trigger discard
   is 1 plus the number of consecutive set flags from the entry at ``cp``, at
   most ``ITEM_MAX``.
 
@@ -1154,7 +1224,7 @@ false start                    dropped silently: no record, no trigger      rece
 parity / framing error         record with its flag                         receiver
 break (line low through the    one break record, then none until the line   receiver
 stop position)                 has been high one bit time
-glitch under two ticks         never starts a frame, never changes a bit    filter
+glitch under two ticks         never starts a frame, never changes a bit    filter, vote
 memory backpressure beyond     drop, next record ``lost`` + count,          buffer
 the spare entries              ``ovf_o``
 SLVERR / DECERR                ``bus_err_o``, halt at a burst boundary      writer,
@@ -1296,7 +1366,7 @@ property                      unit           proof         meaning; RTL assertio
                                                            was reported lost (``trig_lost_i``) before any
                                                            flagged beat; ``a_trig_valid_not_lost``
 ``p_no_write_when_full``      ring           PDR, k-ind. 3 no write when full; ``a_no_write_when_full``
-``p_held_le_depth``           ring           PDR, k-ind. 3 at most 2 x PRE_DEPTH held; ``a_held_le_depth``
+``p_held_le_depth``           ring           PDR, k-ind. 3 at most DEPTH held; ``a_held_le_depth``
 ``p_rd_only_avail``           ring           PDR, k-ind. 3 the RAM is read only at a written, unread entry,
                                                            never before the trigger; ``a_ram_read_avail``
 ``p_avail_le_held``           ring           PDR, k-ind. 3 rp between cp and wp; ``a_avail_le_held``
@@ -1419,7 +1489,7 @@ layout of section 6) are from ``ot_uart_pkg``; ``glb_cfg_t``, ``cap_state_e``
 and ``rec_t`` (a record with only the common fields named: ``trigger``,
 ``lost``, ``lost_count``) from ``ot_pkg``. Every unit also has ``clk_i`` and
 ``rst_ni``. Module parameters use the requirement's names; ``PTR_W =
-$clog2(2*PRE_DEPTH) + 1`` (7 by default) is the width of every buffer count
+$clog2(DEPTH) + 1`` (7 by default, DEPTH of section 7.1) is the width of every buffer count
 and burst length below. Widths in brackets; one bit where none is given.
 
 ``ot_sync_2ff #(WIDTH = 1, RESET_VALUE = '1)``
@@ -1434,7 +1504,8 @@ and burst length below. Widths in brackets; one bit where none is given.
   in ``baud_inc_i[ACC_W]``; out ``tick_o``.
 
 ``ot_glitch_filter``
-  in ``tick_i``, ``line_i`` (synchronized); out ``line_o`` (filtered).
+  in ``tick_i``, ``line_i`` (synchronized); out ``line_o`` (filtered:
+  ``line`` of section 4.2, combinational from flops).
 
 ``ot_uart_rx #(OVERSAMPLE = 16)``
   in ``tick_i``, ``line_i`` (filtered), ``sync_i`` (synchronized, unfiltered,
@@ -1486,7 +1557,7 @@ and burst length below. Widths in brackets; one bit where none is given.
   fields 0), ``push_capt_o`` (the pushed frame's ``capt``, only with
   ``push_o``).
 
-``ot_rec_ring #(PRE_DEPTH = 32, ITEM_MAX = 1)``
+``ot_rec_ring #(PRE_DEPTH = 32, ITEM_MAX = 1, DEPTH = 2 * PRE_DEPTH)``
   in ``clear_i``, ``store_i`` (PRETRIG or TRIGGERED, not during ``ts_clear``), ``pretrig_i``,
   ``pre_depth_i[6]`` (raw; the ring clamps), ``push_i``, ``push_rec_i``
   (``rec_t``), ``push_len_i[3]`` (the item's record count, with its head;
@@ -1501,7 +1572,9 @@ and burst length below. Widths in brackets; one bit where none is given.
   trigger bit, with ``stored_o``), ``dropped_trig_o`` (the trigger bit of a
   head dropped for a full buffer), all combinational (sections 7.1, 7.5).
   ITEM_MAX is 1..4 and at most PRE_DEPTH (section 7.5); at 1 the ring ignores
-  ``push_len_i`` and ``item_cont``.
+  ``push_len_i`` and ``item_cont``. DEPTH (entries) is a power of two, at
+  least 2 x PRE_DEPTH and at most 64; ``ot_capture_path`` sets it as in
+  section 7.1.
 
 ``ot_capture_ctrl #(N_CH = 4)``
   in ``arm_i``, ``hit_i[N_CH]``, ``glb_cfg_i`` (``glb_cfg_t``, pending),
@@ -1535,7 +1608,7 @@ and burst length below. Widths in brackets; one bit where none is given.
 
 ``ot_capture_path #(N_HIT = 4, PRE_DEPTH = 32, ITEM_MAX = 1, BURST_LEN = 16, MAX_OUTSTANDING = 2, AW_ID = 0, AW_CACHE = 4'b0011, AW_PROT = 3'b000, type axi_req_t, type axi_rsp_t)``
   the buffer, controller and writer with the connections of section 7.4;
-  ``PTR_W`` as above for its ``PRE_DEPTH``.
+  ``PTR_W`` as above for the DEPTH it gives the buffer.
   In ``arm_i``, ``hit_i[N_HIT]``, ``inflight_i[N_HIT]`` (the front end's,
   section 7.3), ``push_i``, ``push_rec_i`` (``rec_t``), ``push_len_i[3]``
   (section 7.5), ``push_capt_i`` (the packer's), ``glb_cfg_i`` (``glb_cfg_t``, the pending copy); out ``ts_o[40]``,
