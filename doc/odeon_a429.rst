@@ -69,8 +69,10 @@ parameter       default legal             meaning
 =============== ======= ================= ==========================================
 N_CH            4       1..8              receive channels
 PRE_DEPTH       32      2..32, a power    pre-trigger records kept; buffer is
-                        of two            2 x PRE_DEPTH x 64 bits, at most 4,096
-                                          (at least 2: one item of two records)
+                        of two            2 x max(PRE_DEPTH, 2 x N_CH rounded up
+                                          to a power of two) x 64 bits, at most
+                                          4,096 (doc/spec.rst 7.1); at least 2: one
+                                          item of two records
 BURST_LEN       16      1..PRE_DEPTH      beats in a full AXI burst
 MAX_OUTSTANDING 2       1..2              AXI write bursts awaiting a response
 AW_ID           0       4 bits            AWID of every burst

@@ -45,15 +45,22 @@ module ot_capture_path
     output logic                    trig_addr_valid_o
 );
 
+  // Every lane may complete an item in the same cycles while the writer has
+  // freed nothing yet, so the half of the buffer beyond the pre-trigger
+  // records holds one item per lane, rounded up to a power of two.
+  localparam int unsigned LaneRecs = N_HIT * ITEM_MAX;
+  localparam int unsigned LaneRecsPow2 = 1 << $clog2(LaneRecs);
+  localparam int unsigned RingHalf = (PRE_DEPTH > LaneRecsPow2) ? PRE_DEPTH : LaneRecsPow2;
+  localparam int unsigned RingDepth = 2 * RingHalf;
   // Width of every buffer count and burst length.
-  localparam int unsigned PTR_W = $clog2(2 * PRE_DEPTH) + 1;
-  // The buffer is 2 x PRE_DEPTH records and must fit the on-chip array limit.
-  localparam int unsigned ArrayBitsMax = 4096;
+  localparam int unsigned PTR_W = $clog2(RingDepth) + 1;
 
   // --------------------------------------------------- elaboration checks
   localparam bit NHitLegal = N_HIT >= 1;
-  localparam bit PreDepthLegal = (PRE_DEPTH >= 1) && (2 * PRE_DEPTH * RecW <= ArrayBitsMax)
+  localparam bit PreDepthLegal = (PRE_DEPTH >= 1) && (PRE_DEPTH <= PreDepthDefault)
                                  && ((PRE_DEPTH & (PRE_DEPTH - 1)) == 0);
+  // The buffer must fit the on-chip array limit.
+  localparam bit RingLegal = RingDepth * RecW <= RingBitsMax;
   localparam bit BurstLenLegal = (BURST_LEN >= 1) && (BURST_LEN <= PRE_DEPTH)
                                  && (BURST_LEN <= AxiMaxBurstLen);
   localparam bit OutstandingLegal = (MAX_OUTSTANDING >= 1) && (MAX_OUTSTANDING <= 2);
@@ -62,7 +69,7 @@ module ot_capture_path
   localparam bit ItemMaxLegal = (ITEM_MAX >= 1) && (ITEM_MAX <= ItemMaxLimit)
                                 && (ITEM_MAX <= PRE_DEPTH);
   localparam bit ParamsLegal = NHitLegal && PreDepthLegal && BurstLenLegal && OutstandingLegal
-                               && ItemMaxLegal;
+                               && ItemMaxLegal && RingLegal;
 
   if (!NHitLegal) begin : g_bad_n_hit
     $fatal(1, "ot_capture_path: N_HIT must be at least 1");
@@ -78,6 +85,9 @@ module ot_capture_path
   end
   if (!ItemMaxLegal) begin : g_bad_item_max
     $fatal(1, "ot_capture_path: ITEM_MAX must be 1..4 and at most PRE_DEPTH");
+  end
+  if (!RingLegal) begin : g_bad_ring
+    $fatal(1, "ot_capture_path: N_HIT x ITEM_MAX must be at most 32 (buffer over 4,096 bits)");
   end
 
   // ------------------------------------------------------------- signals
@@ -115,7 +125,8 @@ module ot_capture_path
   // -------------------------------------------------------------- buffer
   ot_rec_ring #(
       .PRE_DEPTH(PRE_DEPTH),
-      .ITEM_MAX (ITEM_MAX)
+      .ITEM_MAX (ITEM_MAX),
+      .DEPTH    (RingDepth)
   ) u_rec_ring (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

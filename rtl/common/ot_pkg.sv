@@ -28,6 +28,7 @@ package ot_pkg;
   localparam int unsigned AxiDataW = 64;
   localparam int unsigned AxiBoundaryBytes = 4096;  // INCR bursts never cross it
   localparam int unsigned AxiMaxBurstLen = 256;
+  localparam int unsigned RingBitsMax = 4096;  // the on-chip array limit of the capture buffer
 
   // A synchronized line is two flops behind its pin; a block takes this many
   // counts off the time base so that a timestamp names the clock cycle in

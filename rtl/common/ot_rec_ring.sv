@@ -1,7 +1,7 @@
-// Capture buffer: 2 x PRE_DEPTH records on the 1R1W RAM with write, read and
-// commit pointers. Keeps the newest pre_depth records before the trigger,
-// runs as a FIFO towards the AXI writer after it, and marks drops; items of
-// up to ITEM_MAX records are kept, dropped and handed on whole.
+// Capture buffer: DEPTH records on the 1R1W RAM with write, read and commit
+// pointers. Keeps the newest pre_depth records before the trigger, runs as a
+// FIFO towards the AXI writer after it, and marks drops; items of up to
+// ITEM_MAX records are kept, dropped and handed on whole.
 `include "ot_assert.svh"
 
 module ot_rec_ring
@@ -9,7 +9,10 @@ module ot_rec_ring
 #(
     parameter  int unsigned PRE_DEPTH = PreDepthDefault,
     parameter  int unsigned ITEM_MAX  = 1,
-    localparam int unsigned PTR_W     = $clog2(2 * PRE_DEPTH) + 1
+    // Entries: at least 2 x PRE_DEPTH; the capture path sizes it so that
+    // every lane's item fits beside the pre-trigger records.
+    parameter  int unsigned DEPTH     = 2 * PRE_DEPTH,
+    localparam int unsigned PTR_W     = $clog2(DEPTH) + 1
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -37,7 +40,7 @@ module ot_rec_ring
 
   // Entries in the ring. A pointer counts modulo twice that, its top bit
   // acting as the wrap bit, so that full and empty differ.
-  localparam int unsigned RingDepth = 2 * PRE_DEPTH;
+  localparam int unsigned RingDepth = DEPTH;
   localparam int unsigned AddrW = PTR_W - 1;
   localparam logic [PTR_W-1:0] RingDepthCount = PTR_W'(RingDepth);
   localparam logic [PTR_W-1:0] PreDepthMax = PTR_W'(PRE_DEPTH);
@@ -312,6 +315,8 @@ module ot_rec_ring
     else $fatal(1, "ot_rec_ring: PRE_DEPTH must be a power of two, 1..32");
     assert (ITEM_MAX >= 1 && ITEM_MAX <= ItemMaxLimit && ITEM_MAX <= PRE_DEPTH)
     else $fatal(1, "ot_rec_ring: ITEM_MAX must be 1..4 and at most PRE_DEPTH");
+    assert (DEPTH >= 2 * PRE_DEPTH && DEPTH * RecW <= RingBitsMax && (DEPTH & (DEPTH - 1)) == 0)
+    else $fatal(1, "ot_rec_ring: DEPTH must be a power of two, 2 x PRE_DEPTH..64");
   end
 
   `OT_ASSERT(a_held_le_depth, held <= RingDepthCount)
