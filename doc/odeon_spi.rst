@@ -218,46 +218,50 @@ copy of ``os_cfg_shadow`` at the end of cycle *a* and sets the pending flag
 apply wins); an apply in an adoption cycle leaves the flag set.
 
 The bus part is **adopted** with a change only at an idle point (no
-transfer in progress); an adoption that changes nothing (``same``, below)
-comes in any state. The decoder is at an **idle point** in a cycle in which
-it is disabled, or it is in IDLE and no transfer starts in this cycle
-(section 4.2); chip select may be active there (disabled, or IDLE waiting
-for an assertion edge). That is enough: outside a transfer the decoder holds
-no bits and no words (``k`` and ``wnum`` are 0, the lanes are clear, the
-trigger history is empty), and a transfer starts only on an assertion edge
-judged under the
-settings of its own cycle, so every transfer is decoded from its start cycle
-to its release cycle under one set of settings, and no word is split between
-two::
+transfer in progress and no line change inside a filter); an adoption that
+changes nothing (``same``, below) comes in any state. The decoder is at its
+idle point (``dec_idle``) in a cycle in which it is disabled, or it is in
+IDLE and no transfer starts in this cycle (section 4.2); chip select may be
+active there (disabled, or IDLE waiting for an assertion edge). A line
+filter **holds** a change in a cycle in which its synchronized line differs
+from its output (section 3.2); a filter of length 0 holds nothing. That is
+enough: outside a transfer the decoder holds no bits and no words (``k`` and
+``wnum`` are 0, the lanes are clear, the trigger history is empty), a
+transfer starts only on an assertion edge judged under the settings of its
+own cycle, and every line change passes its filter under the one length it
+entered with, so every transfer is decoded from its start cycle to its
+release cycle under one set of settings, the lines keep their relative
+timing, and no word is split between two. An apply that changes the
+settings waits for a cycle in which no line has changed within the last
+``filter_len`` cycles (on a bus busy with another device's traffic, the next
+pause)::
 
-    idle   = !enable | (state == IDLE & !start)
+    dec_idle = !enable | (state == IDLE & !start)
+    holds    = sync != line_o on any of the four lines
+    idle     = dec_idle & !holds
     same   = clamp(pending.bus) == active bus copy, every field and bit
     adopt  = pend & (idle | same)      the flag clears at the end of the cycle
     change = adopt & !same             the active copy loads clamp(pending.bus)
 
 The new settings are used from the cycle after ``change``. A transfer in
-progress finishes under the old settings; an idle decoder runs on the new
-settings from cycle *a+2*. A changing adoption clears the decoder's word
-state and the trigger history (they are already clear in IDLE, so nothing is
-lost). An unchanged adoption (``same``) happens in any state and touches
+progress finishes under the old settings; an idle decoder with no change
+inside a filter runs on the new settings from cycle *a+2*. A changing
+adoption clears the decoder's word state and the trigger history (they are
+already clear in IDLE, so nothing is lost). An unchanged adoption (``same``) happens in any state and touches
 nothing but the flag, so an apply that changes only the global part never
 disturbs a transfer.
 
 Because a transfer starts only on an assertion edge of ``cs`` judged under
 the settings of the current cycle (section 4.2), a change of ``cs_pol`` on a
-steady line starts no transfer. A change of ``filter_len`` changes the delay
-of a line change that is inside the filter at the change. The timestamp
-correction (section 4.4) takes the shorter of the length of the first-bit
-cycle and the length of the cycle before it, which is the least delay the
-filter can have given the edge shown in that cycle, whatever the lengths
-were. So a timestamp is never before its edge: it is exact for an edge that
-passed the filter at its first try under one length, including an edge that
-passed under the old length in the last cycle before a growth and shows
-under the new one (possible only with the chip-select setup violated, since
-the change needs an idle point, section 9); it is late by up to the
-difference of the lengths for an edge that was inside the filter when the
-length shrank. Timestamps stay in order for every input (section 4.4), and
-whether a word is kept across an arm follows its timestamp.
+steady line starts no transfer. A length never changes while a change is
+inside a filter, so the delay of every line change is the one length it
+passed under. The timestamp correction (section 4.4) takes the shorter of
+the length of the first-bit cycle and the length of the cycle before it,
+which is the least delay the filter can have given the edge shown in that
+cycle, whatever the lengths were. So a timestamp is never before its edge,
+and it is exact for an edge that passed the filter at its first try.
+Timestamps stay in order for every input (section 4.4), and whether a word
+is kept across an arm follows its timestamp.
 
 The global part is taken from the pending copy when an arm takes effect
 (``doc/spec.rst`` 7.2) and held until the next one.
@@ -414,10 +418,11 @@ synchronized line ``sync``:
 
 So ts_word(next) >= s2 - 2 >= t1 - 2 >= ts_word(first): order holds by
 construction, with no comparison of timestamps. A timestamp is never early;
-it is late only for an edge that bounced inside the filter (by the bounce)
-or that was inside the filter when its length shrank (by up to the
-difference). The case the rule exists for, a growth with the chip-select
-setup violated (section 9)::
+it is late only for an edge that bounced inside the filter (by the bounce),
+since a length never changes while a change is inside a filter (section
+2.2). The min() matters for the decoder on its own, whose length may change
+in any cycle (the order proof of section 10.1 takes it so); its case is a
+growth with the chip-select setup violated::
 
     cycle              X-1         X           X+1
     filter_len         1           15          15       adopted at the end of X-1
@@ -435,11 +440,10 @@ last word.
 before its arm: a word is kept when the corrected time of its first-bit
 cycle (that cycle minus the C of that same cycle, the C used for its
 timestamp) is after the arm cycle and no arm came during the word. With the
-timestamp exact (no bounce of the first sampling edge inside the filter, and
-no shrink of ``filter_len`` while it was inside), this is exactly "the first
-sampling edge was first sampled at the end of a cycle after the arm cycle"
-(in the new time base); a late timestamp may keep a word whose edge came
-just before the arm, never the reverse. The decoder counts the cycles since the
+timestamp exact (no bounce of the first sampling edge inside the filter),
+this is exactly "the first sampling edge was first sampled at the end of a
+cycle after the arm cycle" (in the new time base); a late timestamp may keep
+a word whose edge came just before the arm, never the reverse. The decoder counts the cycles since the
 last arm in ``since_arm`` (5 bits, reset 31, saturating at 31; it never
 compares with the 40-bit time base, which wraps)::
 
@@ -722,8 +726,9 @@ Terms: T the clock period (20 ns); H the shortest SCLK phase (high or low)
 at the pins; d the delay from a launch edge of SCLK to the data change on
 MOSI or MISO at the pins (negative: the data changes first); m = 2 ns, the
 allowance for the synchronizer's sampling window and clock jitter. A line
-change is seen by the first clock edge after it, or, within m of that edge,
-possibly by the next one.
+change is seen by the first clock edge after it, or, when it comes less than
+m before that edge, possibly only by the next one: a change at least m
+before a clock edge is always seen by that edge.
 
 **Data.** All four lines pass the same synchronizer and filter, so the data
 bit is the data line as sampled by the same clock edge that first sampled
@@ -790,16 +795,13 @@ pre-arm SCLK edge bouncing       the bounce restarts the filter, so the     filt
 inside the filter (L >= 2)       edge may pass after the arm window: its    decoder
                                  word is kept with a timestamp too late by
                                  the bounce (not before the arm, in order)
-``filter_len`` changed while a   never early: exact after a growth, late    decoder
-line change is inside the        by up to the shrink after a shrink
-filter                           (sections 2.2, 4.4); in order; kept across
-                                 an arm by that timestamp
-first SCLK edge in the sample    decoded as the first bit (section 4.2);    decoder
-of the CS assertion (setup       with ``filter_len`` grown by an adoption
-violated)                        in the cycle in which both pass the
-                                 filter, the timestamp is corrected with
-                                 the length they passed under (Lc,
-                                 section 4.4): exact and in order
+apply of a new ``filter_len``    not adopted while any filter holds a       configuration
+while a line change is inside    change (section 2.2): a length never
+the filter                       changes while a change is inside a
+                                 filter, so every change keeps its delay
+first SCLK edge in the sample    decoded as the first bit (section 4.2),    decoder
+of the CS assertion (setup       with an exact timestamp
+violated)
 SCLK faster than section 8       bits may be wrong; words still complete    decoder
                                  on their edge count
 width outside 4..16, pat_len > 4 clamped; ``rec_lines`` 3 is BOTH           configuration
@@ -818,9 +820,8 @@ reset in operation               every unit returns to its reset state      all
   ``count < width - 1``; ``stray`` implies ``sof``.
 * Only the first record of a word carries ``trigger``.
 * No stored record has a timestamp before its capture's arm (section 4.4);
-  with no shrink of ``filter_len`` while its first sampling edge was inside
-  the filter and no bounce of that edge there, none has a first sampling
-  edge before it.
+  with no bounce of its first sampling edge inside the filter, none has a
+  first sampling edge before it.
 * No timestamp is before its word's first sampling edge, and the timestamps
   of consecutive words never decrease, for every input (section 4.4):
   records reach memory in timestamp order (modulo 2^34).
@@ -1062,11 +1063,12 @@ These port lists are binding: units and their tests are written from them.
 
 ``os_line_filter``
   in ``line_i`` (synchronized), ``len_i[4]`` (``filter_len``); out
-  ``line_o`` (conditioned).
+  ``line_o`` (conditioned), ``holds_o`` (a change is inside: ``len_i != 0``
+  and ``line_i`` differs from the held output).
 
 ``os_cfg_shadow #(type cfg_t = os_pkg::os_cfg_t)``
   in ``cfg_i`` (``cfg_t``), ``apply_i``, ``idle_i`` (the decoder's
-  ``idle_o``); out ``pend_o``, ``adopt_o`` (the flag clears at the end of
+  ``idle_o`` with no filter's ``holds_o``, section 2.2); out ``pend_o``, ``adopt_o`` (the flag clears at the end of
   this cycle, changed or not), ``change_o`` (the active copy loads, with a
   difference), ``bus_cfg_o`` (``os_bus_cfg_t``, active, clamped; reset
   ``OsBusCfgReset``), ``glb_cfg_o`` (``glb_cfg_t``, the pending copy's
@@ -1126,7 +1128,8 @@ cover point                    meaning
 cp_filter_off                  L = 0: output equals the synchronized line
 cp_filter_pulse_l_minus_1      a pulse of L-1 samples is removed (L = 2, 5, 15)
 cp_filter_pulse_l              a pulse of L samples passes, delayed by L, width kept
-cp_filter_len_change           filter_len changed while a line change is inside
+cp_filter_len_change           the filter alone: its length changed while a line change
+                               is inside (in the block it never is, section 2.2)
 cp_mode_0_3                    all four modes, sampling edge per mode
 cp_width_4_16                  every width 4..16, and width 0..3, 17..31 clamped
 cp_msb_lsb                     MSB and LSB first, full and partial words
@@ -1159,12 +1162,15 @@ cp_arm_filter_change           filter_len grown (1 -> 15) and shrunk (15 -> 0) a
                                the arm: staleness follows the word's timestamp
 cp_cfg_apply_in_transfer       apply during a transfer adopts after release
 cp_cfg_apply_same              unchanged bus part adopts at once, transfer untouched
+cp_cfg_hold_filter             new filter_len applied at an idle point while a filter
+                               holds a line change: adopted in the first cycle none
+                               holds one, or, with the CS assertion inside, after that
+                               transfer
 cp_words_two_cycles_apart      partial words two cycles apart, both lines recorded
 cp_ts_first_edge               timestamp = first sampling edge, every mode, L
-cp_ts_order_len_growth         CS setup violated as filter_len grows (1 -> 15) in the
-                               cycle both pass: timestamp exact, records in order
-cp_ts_order_len_shrink         filter_len shrunk (15 -> 0, 15 -> 2) with an edge inside
-                               the filter: timestamp late, never early, in order
+cp_ts_order_len_growth         the decoder alone: CS assertion and first sampling edge
+                               in the first cycle of a growth (1 -> 15): corrected
+                               with the length before (Lc)
 cp_word_one_item               BOTH words kept, discarded and dropped whole (pre-trigger
                                discard, post_count, full buffer); lost_count counts words
 cp_s1_rate_skew                2,000 random transfers per mode at 12.5 MHz, d = -18 ns

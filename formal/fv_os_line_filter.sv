@@ -18,16 +18,20 @@ module fv_os_line_filter
   localparam logic [RunW-1:0] RunMax = '1;
 
   logic line_o;
+  // Unused: the rules below hold for any length history, without the
+  // block's rule that a length changes only while no filter holds a change.
+  logic holds;
 
   // The synchronized line and the active length are free: the length may
   // change in any cycle (at an adoption), the rules below hold against the
   // length of the current cycle.
   os_line_filter dut (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .line_i(line_i),
-      .len_i (len_i),
-      .line_o(line_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .line_i (line_i),
+      .len_i  (len_i),
+      .line_o (line_o),
+      .holds_o(holds)
   );
 
   // Every trace starts in reset.

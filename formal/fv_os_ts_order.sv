@@ -22,6 +22,9 @@ module fv_os_ts_order
   localparam logic [RecTsW-1:0] LenMax = RecTsW'((1 << FilterLenW) - 1);
 
   logic                 sclk_cond;
+  // Unused: the order is proved for any length history, with or without the
+  // block's rule that a length changes only while no filter holds a change.
+  logic                 sclk_holds;
   logic                 idle_o;
   logic                 bit_o;
   logic [     IdxW-1:0] idx_o;
@@ -45,11 +48,12 @@ module fv_os_ts_order
   // change in any cycle, in a transfer or not, as may every other setting.
   // Only the clock's filter matters for the order; it reads the same length.
   os_line_filter u_filter (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .line_i(sclk_sync_i),
-      .len_i (cfg_i.filter_len),
-      .line_o(sclk_cond)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .line_i (sclk_sync_i),
+      .len_i  (cfg_i.filter_len),
+      .line_o (sclk_cond),
+      .holds_o(sclk_holds)
   );
 
   os_decoder dut (

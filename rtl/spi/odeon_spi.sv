@@ -72,6 +72,8 @@ module odeon_spi
   // ------------------------------------------------------------- signals
   logic        [  NLines-1:0] line_sync;
   logic        [  NLines-1:0] line_cond;
+  logic        [  NLines-1:0] line_holds;
+  logic                       bus_idle;
 
   os_bus_cfg_t                bus_cfg;
   glb_cfg_t                   pend_glb;
@@ -133,13 +135,19 @@ module odeon_spi
 
   for (genvar line = 0; line < NLines; line++) begin : g_filter
     os_line_filter u_filter (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .line_i(line_sync[line]),
-        .len_i (bus_cfg.filter_len),
-        .line_o(line_cond[line])
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .line_i (line_sync[line]),
+        .len_i  (bus_cfg.filter_len),
+        .line_o (line_cond[line]),
+        .holds_o(line_holds[line])
     );
   end
+
+  // A changed setting is adopted only with the decoder at its idle point and
+  // no line change inside a filter, so every change passes its filter under
+  // one length and the lines keep their relative timing.
+  assign bus_idle = dec_idle && (line_holds == '0);
 
   // ------------------------------------------------------- configuration
   os_cfg_shadow #(
@@ -149,7 +157,7 @@ module odeon_spi
       .rst_ni   (rst_ni),
       .cfg_i    (cfg_i),
       .apply_i  (cfg_apply_i),
-      .idle_i   (dec_idle),
+      .idle_i   (bus_idle),
       .pend_o   (pend),
       .adopt_o  (adopt),
       .change_o (change),
@@ -373,6 +381,12 @@ module odeon_spi
   assign sva_ts_step  = word_ts[RecTsW-1:0] - sva_ts_prev_q;
   assign sva_step_max = RecTsW'(sva_gap_at_first_q) + SvaLenMax;
   `OT_ASSERT(a_ts_order, sva_first_bit && sva_near |=> (sva_ts_step <= sva_step_max))
+
+  // A changing adoption comes only while every filter's output equals its
+  // synchronized line, so in the first cycle of the new settings no filter
+  // of length 1 or more moves its output.
+  `OT_ASSERT(a_change_filters_empty, change |-> (line_sync == line_cond))
+  `OT_ASSERT(a_change_no_edge, change |=> ((bus_cfg.filter_len == '0) || $stable(line_cond)))
 
   // A trigger bit is set only on a word whose hit is part of a firing event,
   // and trig_o rises only one clock after a hit.

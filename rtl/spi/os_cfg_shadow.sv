@@ -1,7 +1,7 @@
 // SPI configuration: the pending copy of cfg_i taken on apply, and the
 // active bus copy, which adopts the clamped pending bus part at an idle
-// point of the decoder (no transfer in progress), or at once when it would
-// not change.
+// point (no transfer in progress, no line change inside a filter), or at
+// once when it would not change.
 `include "ot_assert.svh"
 
 module os_cfg_shadow

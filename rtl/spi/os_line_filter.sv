@@ -10,7 +10,8 @@ module os_line_filter
     input  logic                  rst_ni,
     input  logic                  line_i,
     input  logic [FilterLenW-1:0] len_i,
-    output logic                  line_o
+    output logic                  line_o,
+    output logic                  holds_o
 );
 
   logic                  out_q;
@@ -21,8 +22,10 @@ module os_line_filter
 
   assign bypass = len_i == '0;
 
-  // The count is compared with ">=" so that a shorter length adopted while
-  // a change is being counted takes effect at once.
+  // In the block a length changes only while the filter holds nothing, so
+  // nothing is being counted then; the count is compared with ">=" so that
+  // the filter alone, whose length may change in any cycle, never counts
+  // past a shorter length and still passes a held change within it.
   always_comb begin
     out_d = out_q;
     cnt_d = '0;
@@ -47,13 +50,20 @@ module os_line_filter
     end
   end
 
-  assign line_o = bypass ? line_i : out_q;
+  assign line_o  = bypass ? line_i : out_q;
+  // A change is held while the synchronized level has not reached the
+  // output; a bypassed filter holds nothing.
+  assign holds_o = !bypass && (line_i != out_q);
 
 `ifndef SYNTHESIS
   // A count in progress stays below the length it was counted against, and
   // the output moves only when that count completes.
   `OT_ASSERT(a_count_below_len, (cnt_q != '0) |-> (cnt_q < $past(len_i)))
   `OT_ASSERT(a_count_only_while_differs, (cnt_q != '0) |-> $past(line_i != out_q))
+  // The filter holds a change exactly while its input and output differ,
+  // and a filter that holds nothing starts the next cycle with no count.
+  `OT_ASSERT(a_holds_def, holds_o == (line_i != line_o))
+  `OT_ASSERT(a_no_hold_no_count, !holds_o |=> (cnt_q == '0))
   `OT_ASSERT(a_out_moves_after_len, ($past(rst_ni) && $past(!bypass) && (out_q != $past(out_q)
                                     )) |-> ($past(cnt_q) >= $past(len_i) - 1'b1))
 

@@ -1,5 +1,6 @@
 // Test-plan cover points of odeon_spi as a whole, observed on its ports, its
-// synchronized and conditioned clock line and its arm strobe; bound into
+// synchronized and conditioned clock line, its filters' holds, the
+// decoder's idle point, the adoption strobes and its arm strobe; bound into
 // odeon_spi in a coverage build.
 module odeon_spi_cover
   import ot_pkg::*;
@@ -26,22 +27,25 @@ module odeon_spi_cover
     input logic                      sclk_sync,          // the synchronized clock line
     input logic                      sclk_cond,          // the conditioned clock line
     input logic     [FilterLenW-1:0] filter_len,         // of the active bus copy
+    input logic                      pend,               // an apply awaits adoption
+    input logic                      change,             // the active bus copy loads
+    input logic                      dec_idle,           // the decoder's idle point
+    input logic                      cs_holds,           // chip select's filter holds a change
+    input logic                      any_holds,          // a filter holds a change
     input logic                      arm_start           // an arm takes effect
 );
 
   localparam int unsigned OutW = 3;
 
   glb_cfg_t                  pend_glb_q;  // the global part of the latest apply
+  logic     [FilterLenW-1:0] pend_len_q;  // filter_len of the latest apply
   glb_cfg_t                  arm_glb_q;  // the global part taken at the last arm
-  logic                      sync_prev_q;
   logic                      cond_prev_q;
   logic                      trig_prev_q;
   logic                      done_prev_q;
   logic                      addr_valid_prev_q;
   logic                      ovf_prev_q;
   logic                      busy_prev_q;
-  logic     [FilterLenW-1:0] len_prev_q;
-  logic                      inside_prev_q;  // a clock change was inside the filter
   logic     [      OutW-1:0] outstanding_q;  // bursts addressed and not yet answered
   logic                      aw_fire;
   logic                      w_fire;
@@ -58,33 +62,29 @@ module odeon_spi_cover
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_glb_q        <= GlbCfgReset;
+      pend_len_q        <= '0;
       arm_glb_q         <= GlbCfgReset;
-      sync_prev_q       <= 1'b1;
       cond_prev_q       <= 1'b1;
       trig_prev_q       <= 1'b0;
       done_prev_q       <= 1'b0;
       addr_valid_prev_q <= 1'b0;
       ovf_prev_q        <= 1'b0;
       busy_prev_q       <= 1'b0;
-      len_prev_q        <= '0;
-      inside_prev_q     <= 1'b0;
       outstanding_q     <= '0;
     end else begin
       if (cfg_apply_i) begin
         pend_glb_q <= cfg_i.glb;
+        pend_len_q <= cfg_i.bus.filter_len;
       end
       if (arm_start) begin
         arm_glb_q <= pend_glb_q;
       end
-      sync_prev_q       <= sclk_sync;
       cond_prev_q       <= sclk_cond;
       trig_prev_q       <= trig_o;
       done_prev_q       <= done_o;
       addr_valid_prev_q <= trig_addr_valid_o;
       ovf_prev_q        <= ovf_o;
       busy_prev_q       <= busy_o;
-      len_prev_q        <= filter_len;
-      inside_prev_q     <= filter_len != '0 && sclk_sync != sclk_cond;
       outstanding_q     <= outstanding_q + OutW'(aw_fire) - OutW'(b_fire);
     end
   end
@@ -105,21 +105,19 @@ module odeon_spi_cover
                     && sclk_cond != cond_prev_q) ##1 (filter_len == '0 && sclk_cond != cond_prev_q));
   end
 
-  // filter_len shrinks from 15 to 0 and to 2 while a clock change is
-  // inside the filter (the synchronized line kept its new level), and the
-  // conditioned clock then takes it.
-  logic shrink_inside;
-  assign shrink_inside = len_prev_q == FilterLenW'(15) && filter_len < len_prev_q
-      && inside_prev_q && sclk_sync == sync_prev_q;
-  if (1) begin : g_to_0
-    cp_ts_order_len_shrink :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) shrink_inside && filter_len == '0
-                    && sclk_cond != cond_prev_q);
+  // A pending filter_len change at the decoder's idle point waits while a
+  // filter holds a line change: adopted in the first cycle in which none
+  // holds one, or, with the chip-select assertion inside its filter, held
+  // into the transfer that assertion starts (adopted after its release).
+  logic len_held;
+  assign len_held = pend && pend_len_q != filter_len && dec_idle && any_holds;
+  if (1) begin : g_held_then_adopted
+    cp_cfg_hold_filter :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) len_held ##1 change);
   end
-  if (1) begin : g_to_2
-    cp_ts_order_len_shrink :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) shrink_inside
-                    && filter_len == FilterLenW'(2) ##[0:2] sclk_cond != cond_prev_q);
+  if (1) begin : g_held_into_transfer
+    cp_cfg_hold_filter :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) len_held && cs_holds ##1 !dec_idle);
   end
 
   // The capture path through odeon_spi: the count ends the capture, the
@@ -194,5 +192,7 @@ bind odeon_spi odeon_spi_cover #(
     .sclk_sync (line_sync[LineSclk]),
     .sclk_cond (line_cond[LineSclk]),
     .filter_len(bus_cfg.filter_len),
+    .cs_holds  (line_holds[LineCs]),
+    .any_holds (|line_holds),
     .arm_start (arm_start)
 );

@@ -168,6 +168,11 @@ class LineFilter:
             self.cnt = (self.cnt + 1) & 0xF
         return line
 
+    def holds(self, sync, length):
+        """The filter holds a line change: the synchronized line differs
+        from the output (spec 2.2); a filter of length 0 holds nothing."""
+        return int(length != 0 and sync != self.out)
+
 
 class Lane:
     """os_lane (spec 4.3): data and running element match of one data line."""
@@ -409,10 +414,15 @@ class FrontEnd:
         """sync: the four synchronized lines (bit SCLK, CS, MOSI, MISO);
         apply: None or (BusCfg, GlbCfg) with cfg_apply_i high in this cycle."""
         cfg = self.shadow.active
+        # spec 2.2: a change is adopted only while no filter holds a line change
+        held = int(any(self.filters[i].holds((sync >> i) & 1, cfg.filter_len)
+                       for i in range(4)))
         cond = [self.filters[i].step((sync >> i) & 1, cfg.filter_len) for i in range(4)]
         sclk, cs, mosi, miso = cond
         fr = self.dec.front(sclk, cs, cfg)
-        sh = self.shadow.comb(fr["idle"])
+        sh = self.shadow.comb(fr["idle"] & (1 - held))
+        # a changing apply waits at an idle point only for a filter
+        held_change = held & fr["idle"] & self.shadow.pend & (1 - sh["same"])
         glb_pending = self.shadow.pending_glb
         dec = self.dec.back(sclk, cs, cfg, fr, sh["change"], ts, arm_start)
         lane_out = []
@@ -428,7 +438,8 @@ class FrontEnd:
         pk = self.pack.step(dec["valid"], word, capture, cfg.rec_lines)
         self.shadow.update(sh, apply)
         return {"cond": cond, "cfg": cfg, "dec": dec, "shadow": sh, "trig": trig, "word": word,
-                "pack": pk, "glb_pending": glb_pending, "stray_cnt": dec["stray_cnt"]}
+                "pack": pk, "glb_pending": glb_pending, "stray_cnt": dec["stray_cnt"],
+                "held_change": held_change}
 
 
 # ------------------------------------------------------------------ top
@@ -575,6 +586,7 @@ class SpiChain:
             out["cond"] = res["cond"]
             out["adopt"] = res["shadow"]["adopt"]
             out["change"] = res["shadow"]["change"]
+            out["held_change"] = res["held_change"]
             out["dec_state"] = dec["state"]
             out["ring_held"] = rout["held"]
             outs.append(out)
