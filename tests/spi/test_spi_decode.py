@@ -651,8 +651,12 @@ async def arm_filter_case(bench, index, len_before, len_after, cs_at, sclk_at, h
     """One capture: an apply that changes filter_len from len_before to
     len_after in cycle a + apply_at and the arm in cycle a. Transfer 1 (two
     words) has its CS assertion and first sampling edge first sampled at the
-    ends of cycles a + cs_at and a + sclk_at; transfer 2 (one word) follows.
-    trig_word_n = 1. Returns a line for the log."""
+    ends of cycles a + cs_at and a + sclk_at, its first data bits two cycles
+    before its CS assertion; transfer 2 (one word) follows. trig_word_n = 1.
+    With cs_at >= apply_at + 2 every line change of transfer 1 reaches the
+    synchronized lines after the adoption cycle a + apply_at + 1, so the
+    change is adopted there (spec 2.2). Returns the number of words on which
+    the C of the arm cycle would decide otherwise, and a line for the log."""
     dut, rng = bench.dut, bench.rng
     glb = GlbCfg(ring_base=0x3000_0000 + 0x10000 * index, ring_size=1 << 16, pre_depth=32,
                  flush_timeout=5)
@@ -698,6 +702,12 @@ async def arm_filter_case(bench, index, len_before, len_after, cs_at, sclk_at, h
     bench.check_axi()
     where = (f"L {len_before} -> {len_after} applied at {apply_at:+d}, CS at {cs_at:+d}, "
              f"first edge at {sclk_at:+d}")
+    changes = [n for n, out in enumerate(pred.outs) if out["change"] and n > a + apply_at]
+    assert changes, f"{where}: the model never adopts the apply"
+    if cs_at >= apply_at + 2:
+        # no line change inside a filter in the adoption cycle (spec 2.2)
+        assert changes[0] == a + apply_at + 1, \
+            f"{where}: model change in a{changes[0] - a:+d}, apply in a{apply_at:+d}"
     # The words sent, with the cycle at whose end each first sampling edge
     # was first sampled, against the model's words of this capture.
     sent = [(samples1[0], bits1[0][:8], bits1[1][:8]), (samples1[8], bits1[0][8:], bits1[1][8:]),
@@ -732,11 +742,10 @@ async def arm_filter_case(bench, index, len_before, len_after, cs_at, sclk_at, h
             if s > a:
                 assert ts == s - a - 1, f"{where}: ts {ts}, edge sampled at a{s - a:+d}"
         elif ts is not None:
-            # spec 2.2, 4.4: never early; exact after a growth, late by up to
-            # the difference of the lengths after a shrink
+            # spec 2.2, 4.4: a length never changes while a change is inside
+            # a filter, so an edge that passed at its first try is exact
             true = s - a - 1
-            high = true + len_before - len_after if len_after < len_before else true
-            assert true <= ts <= high, f"{where}: ts {ts}, edge at ts {true}"
+            assert ts == true, f"{where}: ts {ts}, edge at ts {true}"
         if w.valid:
             spec_mem += [(w.ts & REC_TS_MASK, 0, mosi), (w.ts & REC_TS_MASK, 1, miso)]
     got = [(r.ts, r.line, r.data) for r in (SpiRecord.unpack(v) for v in records)]
@@ -747,31 +756,43 @@ async def arm_filter_case(bench, index, len_before, len_after, cs_at, sclk_at, h
     assert [t for t, _, _ in got] == sorted(t for t, _, _ in got), f"{where}: order"
     await bench.set_arm(0)
     return disagree, (f"{where}: first edges sampled at a{sample_cycle(bench, sent[0][0]) - a:+d}"
-                      f", kept {[w.valid for w in words]}, ts {[signed_ts(w.ts) for w in words]}")
+                      f", change adopted in a{changes[0] - a:+d}, kept "
+                      f"{[w.valid for w in words]}, ts {[signed_ts(w.ts) for w in words]}")
 
 
 @cocotb.test()
 async def test_arm_filter_change(dut):
-    """filter_len grown (1 -> 15) and shrunk (15 -> 0) by an apply in the arm
-    cycle, one cycle before it or one after, with chip select and the first
-    sampling edge of a transfer first sampled at cycles around the arm (spec
-    4.4, 2.2, 9): memory, trig_o and stray_cnt_o against the model in every
+    """filter_len grown (1 -> 15) and shrunk (15 -> 0) by an apply near the
+    arm, with chip select and the first sampling edge of a transfer first
+    sampled at cycles around the arm (spec 4.4, 2.2, 9). Growths: the apply
+    in the arm cycle, one cycle before it or one after, SCLK phases of 400
+    ns (legal at both lengths): the growth is adopted in the first cycle
+    after the apply in which no filter holds a line change, after the
+    transfer when its chip-select assertion is inside the filter then.
+    Shrinks: the apply from four
+    cycles before the arm to one after it, SCLK phases of 40 ns (legal at
+    length 0 only), every line change of the transfer reaching the
+    synchronizer after the adoption cycle, so the shrink is adopted in the
+    cycle after the apply (checked on the model) and the transfer runs at
+    length 0. Memory, trig_o and stray_cnt_o against the model in every
     capture; and read from the spec directly: a word is kept exactly when
     its timestamp is not before the arm, a word whose first sampling edge
-    reached the synchronizer under the new length is kept exactly when that
-    edge was first sampled after the arm cycle, with the timestamp counted
-    from it, any other word's timestamp is never early: exact after a
-    growth, late by at most the shrink after a shrink, and no stored record
-    precedes its arm.
+    was first sampled at the end of the apply cycle or later is kept
+    exactly when that edge was first sampled after the arm cycle, with the
+    timestamp counted from it, any other word's timestamp is exact, and no
+    stored record precedes its arm. Both the growths and the shrinks
+    include words on which the C of the arm cycle would decide otherwise.
     Cover point: cp_arm_filter_change."""
     bench = SpiBench(dut, "spi-arm-filter-change")
     await bench.start()
     cases = [(1, 15, cs, sclk, 400, 0) for cs, sclk in
              ((-2, -1), (-1, 0), (-1, 1), (0, 1), (0, 2), (1, 2), (2, 4))]
-    cases += [(15, 0, cs, sclk, 40, 0) for cs, sclk in
-              ((-3, -1), (-1, 0), (0, 1), (1, 2), (2, 3), (3, 4), (2, 5), (6, 8))]
-    cases += [(1, 15, -1, 0, 400, -1), (1, 15, 0, 1, 400, 1), (15, 0, 1, 2, 40, -1),
-              (15, 0, 1, 3, 40, 1)]
+    cases += [(1, 15, -1, 0, 400, -1), (1, 15, 0, 1, 400, 1)]
+    # (CS, first sampling edge, apply) from the arm: CS at least two cycles
+    # after the apply, since the first data bits lead it by two
+    cases += [(15, 0, cs, sclk, 40, apply_at) for cs, sclk, apply_at in
+              ((-2, -1, -4), (-1, 0, -3), (0, 1, -2), (1, 2, -1), (2, 3, 0), (3, 4, 0),
+               (2, 5, 0), (6, 8, 0), (3, 4, 1), (3, 5, 1))]
     disagree = {1: 0, 15: 0}
     for index, case in enumerate(cases):
         count, line = await arm_filter_case(bench, index, *case)
@@ -794,15 +815,19 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     assertion", and 4.4): under filter_len len_old a transfer of two words,
     then a transfer of one bit (a partial word); chip select inactive for
     ``gap`` cycles; then chip select asserted and the first SCLK edge in
-    the same sample (raw changes at r_cs and r_sclk ns into cycle k), an
-    apply of len_new in cycle k + apply_delay, adopted in the cycle after
-    it. By default apply_delay is len_old: the change is adopted in the
-    cycle in which both pass the filter under len_old (they show in X = k +
-    2 + len_old); a smaller one adopts it while they are inside the filter.
+    the same sample (raw changes at r_cs and r_sclk ns into cycle k), and
+    an apply of len_new in cycle k + apply_delay (default len_old). Both
+    show on the synchronized lines from k + 2 and pass the filter under
+    len_old in X = k + 2 + len_old, so with apply_delay from 2 to len_old
+    the change is held by the filters from the cycle after the apply to X -
+    1 and then by that transfer, and adopted after its release (spec 2.2).
     That transfer has one word (phases legal under both lengths), and one
     more transfer follows under len_new. Returns the records in memory, the
-    model's prediction, the arm cycle, k, the bits sent in that word and
-    the cycle at whose end its first sampling edge was first sampled."""
+    model's prediction, the arm cycle, k, the bits sent in that word, the
+    cycle at whose end its first sampling edge was first sampled, and the
+    apply cycle, the cycle at whose end that transfer's release was first
+    sampled and, per word sent (five), the cycle at whose end its first
+    sampling edge was first sampled."""
     dut, rng = bench.dut, bench.rng
     glb = GlbCfg(ring_base=0x1400_0000 + 0x10000 * index, ring_size=1 << 16, pre_depth=32,
                  flush_timeout=5)
@@ -820,8 +845,10 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     half_both = phase_ns(max(len_old, len_new))
     apply_delay = len_old if apply_delay is None else apply_delay
     wave = bench.wave(20)
-    wave.transfer(mode, 0, [rng.randrange(2) for _ in range(8)],
-                  [rng.randrange(2) for _ in range(8)], half_old, 5, -5, gap=half_old + 40)
+    first_samples = wave.transfer(mode, 0, [rng.randrange(2) for _ in range(8)],
+                                  [rng.randrange(2) for _ in range(8)], half_old, 5, -5,
+                                  gap=half_old + 40)
+    firsts = [first_samples[0], first_samples[4]]
     # one bit: assertion, two clock edges (the sampling one first with
     # CPHA 0, second with CPHA 1), release
     t = wave.nudge(wave.t)
@@ -829,6 +856,7 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     wave.set(t - 15, MISO, rng.randrange(2))
     wave.set(t, CS, 0)
     wave.set(t + half_old, SCLK, 1 - cpol)
+    firsts.append(wave.nudge(t + (2 if cpha else 1) * half_old))
     if cpha:
         wave.set(t + half_old + 5, MOSI, rng.randrange(2))
     wave.set(t + 2 * half_old, SCLK, cpol)
@@ -861,8 +889,11 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     t_rel2 = t_edge + half_both
     wave.set(t_rel2, CS, 1)
     wave.t = t_rel2 + half_both + 40
-    wave.transfer(mode, 0, [rng.randrange(2) for _ in range(4)],
-                  [rng.randrange(2) for _ in range(4)], half_new, 5, -5, gap=half_new + 40)
+    firsts.append(samples[0])
+    last_samples = wave.transfer(mode, 0, [rng.randrange(2) for _ in range(4)],
+                                 [rng.randrange(2) for _ in range(4)], half_new, 5, -5,
+                                 gap=half_new + 40)
+    firsts.append(last_samples[0])
     task = cocotb.start_soon(bench.play(wave))
     apply_at = k + apply_delay
     while bench.cycle_now() < apply_at:
@@ -885,25 +916,69 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     bench.check_axi()
     await bench.set_arm(0)
     return ([SpiRecord.unpack(r) for r in records], pred, session.arm_cycle, k, bits,
-            sample_cycle(bench, samples[0]))
+            sample_cycle(bench, samples[0]),
+            (apply_at, sample_cycle(bench, wave.nudge(t_rel2)),
+             [sample_cycle(bench, t) for t in firsts]))
+
+
+def check_held_to_release(pred, len_old, k, apply_at, release, where):
+    """Spec 2.2 on the model: a changing apply in cycle apply_at, with chip
+    select and the first SCLK edge on the synchronized lines from k + 2 and
+    passing the filter of length len_old in X = k + 2 + len_old, waits at
+    the decoder's idle point while they are inside the filter (held by a
+    filter from the cycle after the apply to X - 1), then for the transfer
+    X starts, and is adopted in the cycle after its release shows on the
+    conditioned chip select (release first sampled at the end of
+    ``release``); the model's adoption cycles against that."""
+    x = k + 2 + len_old
+    held = [n for n in range(apply_at + 1, x) if not pred.outs[n]["held_change"]]
+    assert not held, f"{where}: model: the apply not held by a filter in cycles {held}"
+    release_seen = release + 2 + len_old
+    changes = [n for n, out in enumerate(pred.outs) if out["change"] and n > apply_at]
+    assert changes and changes[0] == release_seen + 1, \
+        f"{where}: model: change in cycles {changes[:3]}, the release shows in {release_seen}"
+    return changes[0]
+
+
+def check_exact(recs, firsts, arm, where):
+    """Every record's timestamp is the cycle at whose end its word's first
+    sampling edge was first sampled, counted from the arm (spec 4.4): none
+    late, none early; MOSI then MISO record per word, with one timestamp."""
+    heads = [r for r in recs if r.line == 0]
+    assert len(heads) == len(firsts), f"{where}: {len(heads)} words in memory, {len(firsts)} sent"
+    want = [first - arm - 1 for first in firsts]
+    got = [r.ts for r in heads]
+    late = sum(g > w for g, w in zip(got, want))
+    early = sum(g < w for g, w in zip(got, want))
+    assert got == want, \
+        f"{where}: timestamps {got}, first sampling edges at {want} ({late} late, {early} early)"
+    pairs = [(recs[i].line, recs[i + 1].line, recs[i + 1].ts - recs[i].ts)
+             for i in range(0, len(recs), 2)]
+    assert len(recs) == 2 * len(heads) and all(pair == (0, 1, 0) for pair in pairs), \
+        f"{where}: (line, line, ts difference) per word {pairs}"
 
 
 @cocotb.test()
 async def test_setup_violation_growth(dut):
     """Timestamp order under the bad input of spec 9: chip select asserted
-    and the first SCLK edge in the same sample (setup violated), with
-    filter_len grown by an adoption in the cycle in which both pass the
-    filter under the old length (spec 4.4, its table), assertions on.
-    Random growths (from 1 and 2 to lengths up to 15, and others), modes,
-    gaps after the previous transfer (a partial word) and sub-cycle phases
-    of the two line changes. Memory, trig_o and stray_cnt_o against the
+    and the first SCLK edge in the same sample (setup violated), with a
+    growth of filter_len applied so that its adoption would come in the
+    cycle before both pass the filter under the old length: the growth is
+    held while they are inside the filter and then by the transfer they
+    start, and adopted after its release (spec 2.2, checked on the model),
+    so that transfer is decoded under the old length. Random growths (from
+    1 and 2 to lengths up to 15, and others), modes, gaps after the
+    previous transfer (a partial word) and sub-cycle phases of the two line
+    changes, assertions on. Memory, trig_o and stray_cnt_o against the
     model in every capture; read from the spec directly: the timestamps in
     memory never decrease, the word of that transfer is kept, decoded from
-    its first edge, and its timestamp is exact (the cycle at whose end
-    sclk_i was first sampled at its new level, from the arm), corrected with
-    the length it passed under. The cases include ones in which the
-    correction with the new length would have put that word before the
-    previous transfer's word. Cover point: cp_ts_order_len_growth."""
+    its first edge, corrected with the length it passed under (C = 2 +
+    L_old with CPHA 0), and every word's timestamp is exact (the cycle at
+    whose end sclk_i was first sampled at the level of its first sampling
+    edge, from the arm). The cases include ones in which a correction with
+    the new length would have put that word before the previous
+    transfer's word. Cover point: cp_cfg_hold_filter (held into the
+    transfer)."""
     bench = SpiBench(dut, "spi-setup-violation-growth")
     rng = bench.rng
     await bench.start()
@@ -915,8 +990,8 @@ async def test_setup_violation_growth(dut):
     for index, (len_old, len_new, mode) in enumerate(cases):
         gap = rng.randint(len_old + 1, len_old + 4)
         r_cs, r_sclk = rng.sample(range(1, 20), 2)
-        recs, pred, arm, k, bits, first_sampled = await ts_order_case(
-            bench, index, len_old, len_new, mode, gap, r_cs, r_sclk)
+        recs, pred, arm, k, bits, first_sampled, (apply_at, release, firsts) = \
+            await ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk)
         where = (f"L {len_old} -> {len_new}, mode {mode}, gap {gap}, CS at +{r_cs} ns, "
                  f"SCLK at +{r_sclk} ns of cycle {k}")
         stamps = [r.ts for r in recs]
@@ -935,25 +1010,32 @@ async def test_setup_violation_growth(dut):
             assert first_sampled == k
             model_word = [w for w in pred.words if w.valid and w.cycle > arm][3]
             assert model_word.c_first == 2 + len_old, f"{where}: C {model_word.c_first}"
+        check_exact(recs, firsts, arm, where)
+        change = check_held_to_release(pred, len_old, k, apply_at, release, where)
         prev = heads[2]
         critical += int(word.ts - (len_new - len_old) < prev.ts)
-        bench.log.info("%s: ts %s, previous word %d, by the new length alone %d", where,
-                       [r.ts for r in heads], prev.ts, word.ts - (len_new - len_old))
+        bench.log.info("%s: ts %s, previous word %d, by the new length alone %d, adopted %d "
+                       "cycles after the apply", where, [r.ts for r in heads], prev.ts,
+                       word.ts - (len_new - len_old), change - apply_at)
     bench.log.info("%d of %d cases in which the new length alone would break the order",
                    critical, len(cases))
     assert critical >= 3, f"only {critical} order-critical cases"
-    bench.cover("cp_ts_order_len_growth")
+    bench.cover("cp_cfg_hold_filter")
 
 
 @cocotb.test()
-async def test_filter_shrink_order(dut):
+async def test_filter_shrink_held(dut):
     """The same input with filter_len shrunk (15 -> 0, 15 -> 2 and random)
-    by an adoption while chip select and the first SCLK edge are inside the
-    filter (spec 2.2, 4.4, 9): memory, trig_o and stray_cnt_o against the
-    model in every capture; read from the spec directly: the timestamps in
-    memory never decrease, and that word's timestamp is never before its
-    first sampling edge and late by at most the shrink. Cover point:
-    cp_ts_order_len_shrink."""
+    by an apply while chip select and the first SCLK edge are inside the
+    filter (spec 2.2, 4.4, 9): the shrink is held by the filters until both
+    pass under the old length, then by the transfer they start, and adopted
+    in the cycle after its release shows (checked on the model); the
+    transfer after it runs under the new length with phases legal only
+    there. Memory, trig_o and stray_cnt_o against the model in every
+    capture; read from the spec directly: the timestamps in memory never
+    decrease, that word is kept, decoded from its first edge, and every
+    word's timestamp is exact (none late, none early). Cover point:
+    cp_cfg_hold_filter (held into the transfer)."""
     bench = SpiBench(dut, "spi-filter-shrink-order")
     rng = bench.rng
     await bench.start()
@@ -961,13 +1043,13 @@ async def test_filter_shrink_order(dut):
     while len(cases) < 10:
         len_old = rng.randint(3, 15)
         cases.append((len_old, rng.randint(0, len_old - 2), rng.choice([0, 2, 1, 3])))
-    late = 0
     for index, (len_old, len_new, mode) in enumerate(cases):
         gap = rng.randint(len_old + 1, len_old + 4)
         r_cs, r_sclk = rng.sample(range(1, 20), 2)
         apply_delay = rng.randint(2, len_old)
-        recs, pred, arm, k, bits, first_sampled = await ts_order_case(
-            bench, index, len_old, len_new, mode, gap, r_cs, r_sclk, apply_delay)
+        recs, pred, arm, k, bits, first_sampled, (apply_at, release, firsts) = \
+            await ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
+                                apply_delay)
         where = (f"L {len_old} -> {len_new} applied in k + {apply_delay}, mode {mode}, gap "
                  f"{gap}, CS at +{r_cs} ns, SCLK at +{r_sclk} ns of cycle {k}")
         stamps = [r.ts for r in recs]
@@ -977,13 +1059,15 @@ async def test_filter_shrink_order(dut):
         word = heads[3]
         assert word.sof and not word.partial, f"{where}: {word}"
         assert word.data == word_value(bits[0], 0, 4), f"{where}: {word}, sent {bits[0]}"
-        true = first_sampled - arm - 1
-        assert true <= word.ts <= true + len_old - len_new, \
-            f"{where}: ts {word.ts}, first sampling edge sampled at {true}"
-        late += int(word.ts > true)
-        bench.log.info("%s: ts %s, the edge at %d", where, [r.ts for r in heads], true)
-    assert late > 0, "no timestamp late: no edge was inside the filter at the shrink"
-    bench.cover("cp_ts_order_len_shrink")
+        assert word.ts == first_sampled - arm - 1, \
+            f"{where}: ts {word.ts}, first sampling edge sampled at {first_sampled - arm - 1}"
+        check_exact(recs, firsts, arm, where)
+        change = check_held_to_release(pred, len_old, k, apply_at, release, where)
+        bench.log.info("%s: ts %s, first sampling edges at %s, adopted %d cycles after the "
+                       "apply", where, [r.ts for r in heads], [f - arm - 1 for f in firsts],
+                       change - apply_at)
+    bench.log.info("%d cases, %d words: every timestamp exact", len(cases), 5 * len(cases))
+    bench.cover("cp_cfg_hold_filter")
 
 
 # ------------------------------------------------------------------ triggers

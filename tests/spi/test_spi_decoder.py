@@ -6,8 +6,9 @@ the spec directly: its bit indices, count, timestamp and valid flag.
 
 cfg_i is the active, clamped bus copy: the bench drives legal values only,
 the clamp of a raw code (section 2.1) where a test names one, and changes
-it only as the shadow does (section 2.2): change_i in a cycle with idle_o,
-the new copy on cfg_i from the next cycle. ts_i behaves as the controller's
+it only at the decoder's idle point (section 2.2): change_i in a cycle with
+idle_o, the new copy on cfg_i from the next cycle (the filters' hold of
+that section is outside the unit). ts_i behaves as the controller's
 time base: +1 per cycle, 0 in the cycle after arm_start_i, with jumps where
 a test sets it.
 """
@@ -797,6 +798,59 @@ async def test_decoder_arm_filter_change(dut):
     dut._log.info("%d words across an arm with a filter change; the C of the arm cycle "
                   "would decide otherwise on %s", words_checked, disagree)
     assert disagree["grow"] > 0 and disagree["shrink"] > 0, disagree
+    bench.finish()
+
+
+@cocotb.test()
+async def test_decoder_ts_order_growth(dut):
+    """cp_ts_order_len_growth (spec 4.4, its table): filter_len grown from 1
+    to 15 by a changing adoption in cycle X - 1, and chip select asserted
+    with the first sampling edge in cycle X (CPHA 0: modes 0 and 2, both
+    polarities), 1 to 11 idle cycles after the release of a transfer of a
+    full word and a one-bit partial word under length 1. Every output
+    against the model; read from the spec directly: the word's first bit is
+    in X, ts_o is ts_i of X minus C = 2 + min(15, 1), the timestamps of
+    consecutive words never decrease, and the cases include ones in which a
+    correction with the new length alone (C = 17) would put the word before
+    the previous one."""
+    bench = await new_bench(dut, "spi-decoder-ts-order-growth")
+    len_short, len_long = 1, 15
+    critical = 0
+    for mode in (0, 2):
+        for cs_pol in (0, 1):
+            short = bus(mode=mode, cs_pol=cs_pol, width=4, filter_len=len_short)
+            long = bus(mode=mode, cs_pol=cs_pol, width=4, filter_len=len_long)
+            for idle_cycles in (1, 2, 5, 11):
+                where = f"mode {mode}, cs_pol {cs_pol}, {idle_cycles} idle cycles"
+                await bench.settle(short)
+                # the release cycle and idle_cycles - 1 more, then X - 1
+                seq, samp, release = transfer(short, 5, tail=idle_cycles)
+                base = await bench.play(seq)
+                bench.apply(long)
+                await bench.step(*idle_lines(long, 1)[0])
+                grow, grow_samp, _ = transfer(long, 4, setup=0, gap=0)
+                assert grow_samp[0] == 0 and grow[0][1] == cs_pol
+                x = await bench.play(grow)
+                assert bench.hist[x - 1]["change"] == 1 and bench.hist[x - 1]["idle_o"] == 1, \
+                    f"{where}: no change in X - 1"
+                assert bench.hist[x - 1]["cfg"].filter_len == len_short and \
+                    bench.hist[x]["cfg"].filter_len == len_long, f"{where}: lengths"
+                words = bench.words(base)
+                assert [(w["full_o"], w["partial_o"]) for w in words] == \
+                    [(1, 0), (0, 1), (1, 0)], f"{where}: words {words}"
+                prev, word = words[1], words[2]
+                assert word["first"] == x, f"{where}: first bit in {word['first']}, X {x}"
+                c_lat = ts_correction(len_long, len_short)
+                assert c_lat == 2 + len_short
+                ts_x = bench.hist[x]["ts_i"]
+                assert word["ts_o"] == (ts_x - c_lat) & TS_MASK, \
+                    f"{where}: ts_o {word['ts_o']:#x}, ts_i {ts_x:#x} in X"
+                stamps = [w["ts_o"] for w in words]
+                assert stamps == sorted(stamps), f"{where}: timestamps {stamps}"
+                critical += int(ts_x - arm_window(len_long) < prev["ts_o"])
+    dut._log.info("%d cases in which the correction with the new length alone would put the "
+                  "word before the previous one", critical)
+    assert critical >= 4, f"only {critical} order-critical cases"
     bench.finish()
 
 
