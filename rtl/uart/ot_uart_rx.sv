@@ -48,6 +48,9 @@ module ot_uart_rx
   localparam logic [BitIdxW-1:0] NbMax = BitIdxW'(DataBitsMax);
   localparam int unsigned IdleW = 12;
   localparam logic [IdleW-1:0] IdleMax = '1;
+  // A high run passes the filter after three tick samples and one clock more.
+  localparam int unsigned RunW = 2;
+  localparam logic [RunW-1:0] HighTicksMax = RunW'(3);
 
   typedef enum logic [2:0] {
     RX_HUNT       = 3'd0,
@@ -83,6 +86,10 @@ module ot_uart_rx
   logic      [  IdleW-1:0] idle_ticks_d;
   logic                    gap_q;
   logic                    sync_prev_q;
+  logic      [   RunW-1:0] high_ticks_q;  // tick samples of the present high run of sync_i
+  logic      [   RunW-1:0] high_ticks_d;
+  logic                    high_early_q;  // the high run began before its first tick sample
+  logic                    edge_lock_q;  // edge_ts_q is taken; no edge replaces it yet
   logic      [    TsW-1:0] edge_ts_q;
   logic      [    TsW-1:0] start_ts_q;
   logic                    edge_stale_q;  // edge_ts_q was taken before the time base restarted
@@ -92,12 +99,15 @@ module ot_uart_rx
 
   // ------------------------------------------ decoded events, record fields
   logic                    samp_val;  // the sample value of the current tick
+  logic                    samp_late;  // at 8x: the next clock sample decides this vote
   logic      [  TcntW-1:0] start_tcnt;  // tcnt loaded on the HUNT->START cycle
   logic                    tick_bit_last;
   logic                    tick_half_last;
   logic                    tick_last;
   logic                    start_detect;
   logic                    false_start;
+  logic                    requal_sample;
+  logic                    requal_fail;
   logic                    bit_sample;
   logic                    last_bit;
   logic                    par_sample;
@@ -109,6 +119,7 @@ module ot_uart_rx
   logic      [BitIdxW-1:0] last_bit_idx;
   logic      [  IdleW-1:0] idle_thresh;
   logic                    edge_load;
+  logic                    high_run_passed;
   logic                    rec_par_err;
   logic                    rec_framing;
   logic                    rec_brk;
@@ -116,6 +127,16 @@ module ot_uart_rx
   logic                    rec_capt;
   logic                    drop_frame;
   frame_t                  frame_d;
+  // A sample whose vote the next clock sample decides is taken at its tick
+  // and settled in the next cycle (late_fix_q), from that cycle's sync_i.
+  logic                    late_sample;
+  logic                    late_fix_q;
+  logic                    late_start_q;  // the settled sample is the start re-qualification
+  logic                    late_par_q;  // the settled sample is the parity bit
+  logic      [BitIdxW-1:0] late_idx_q;  // else the data bit at this index
+  logic                    late_data;
+  logic                    late_false_start;
+  logic      [  DataW-1:0] data_late;  // data_q with the settled bit
 
   // The channel clamps its settings when it adopts them, so data_bits is
   // 5..9 here; parity code 3 reads as none.
@@ -130,27 +151,50 @@ module ot_uart_rx
   // At 8x it would not: there each sample is the majority of five tick
   // samples of the synchronized line (this tick's and the four before it),
   // and the frame's timing is placed for the raw start edge, the first low
-  // sample after three high ones, but at most four ticks before the filter's
-  // flip.
+  // tick sample at or after the start edge the edge register takes, but at
+  // most four ticks before the filter's flip.
   if (OVERSAMPLE == 8) begin : g_vote
     localparam int unsigned HistW = 4;
     // The age counts to 4, which the 8x tick counter's width holds.
     localparam int unsigned AgeW = TcntW;
     localparam int unsigned VoteW = 3;
+    localparam int unsigned Votes = HistW + 1;
+    // A run of three votes can begin at the oldest, second or third vote.
+    localparam int unsigned RunLen = 3;
+    localparam int unsigned RunStarts = Votes - RunLen + 1;
     localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
+    // The lead is age - FilterDelay, -2..2 ticks. A negative lead loads tcnt
+    // that many ticks short of a full bit count (OS + lead): START then
+    // counts up through OS-1, wraps to 0 like any bit count and reaches
+    // HALF-1 after HALF - lead ticks, the same as for a lead of 0..2.
+    localparam logic [TcntW-1:0] TcntLeadMax = AgeMax - FilterDelay;
+    localparam logic [TcntW-1:0] TcntLeadWrap = TcntW'(OVERSAMPLE - int'(FilterDelay));
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
-    // High samples that must precede a low one for it to count as the edge.
-    localparam int unsigned HighRunW = 3;
+    // A bare majority: the minority's count of two, or the majority's three.
+    localparam logic [VoteW-1:0] VoteMinority = VoteW'(Votes) - VoteMajority;
 
-    logic [HistW-1:0] hist_q;  // previous tick samples, [0] newest
-    logic [ AgeW-1:0] age_q;  // ticks since the raw start edge, saturating
-    logic [ AgeW-1:0] age_d;
-    logic [VoteW-1:0] vote_ones;
-    logic             raw_edge;
+    logic [    HistW-1:0] hist_q;  // previous tick samples, [0] newest
+    logic [    HistW-1:0] phist_q;  // the clock sample before each of them
+    logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating
+    logic [     AgeW-1:0] age_d;
+    logic [    VoteW-1:0] vote_ones;
+    logic                 vote_major;
+    logic [    Votes-1:0] votes;  // oldest first: [0] is hist_q[3], [4] this tick's sample
+    logic [RunStarts-1:0] votes_prev;  // the clock sample before votes[j]
+    logic                 vote_bare;
+    logic [RunStarts-1:0] run_bare;  // a bare run begins at votes[j]
+    logic                 run_unsupported;  // one that ends before this tick's vote
+    logic                 run_newest;  // one that ends on this tick's vote
+    logic                 raw_edge;
+    logic                 edge_new_q;  // the start edge register loaded, no tick took it yet
 
-    assign raw_edge = !sync_i && (hist_q[HighRunW-1:0] == '1);
+    // The raw start edge is the one the edge register takes (a falling edge
+    // after a high run the filter passes): its first low tick sample resets
+    // the age, so a high pulse in the start bit that the filter rejects
+    // moves the start estimate no more than the timestamp.
+    assign raw_edge = !sync_i && (edge_load || edge_new_q);
 
     always_comb begin
       age_d = age_q;
@@ -165,31 +209,87 @@ module ot_uart_rx
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hist_q <= '1;
-        age_q  <= AgeMax;
+        hist_q     <= '1;
+        phist_q    <= '1;
+        age_q      <= AgeMax;
+        edge_new_q <= 1'b0;
       end else begin
+        if (tick_i && raw_edge) begin
+          edge_new_q <= 1'b0;
+        end else if (edge_load) begin
+          edge_new_q <= 1'b1;
+        end
         if (tick_i) begin
-          hist_q <= {hist_q[HistW-2:0], sync_i};
+          hist_q  <= {hist_q[HistW-2:0], sync_i};
+          phist_q <= {phist_q[HistW-2:0], sync_prev_q};
         end
         age_q <= age_d;
       end
     end
 
+    always_comb begin
+      for (int j = 0; j < HistW; j++) begin
+        votes[j] = hist_q[HistW-1-j];
+      end
+      votes[Votes-1] = sync_i;
+      for (int j = 0; j < RunStarts; j++) begin
+        votes_prev[j] = phist_q[HistW-1-j];
+      end
+    end
+
     assign vote_ones = VoteW'(sync_i) + VoteW'(hist_q[0]) + VoteW'(hist_q[1]) +
         VoteW'(hist_q[2]) + VoteW'(hist_q[3]);
-    assign samp_val = (vote_ones >= VoteMajority);
-    // The filter needs three low samples after the last three high ones, so
-    // age is at least FilterDelay here and the lead is 0, 1 or 2 ticks.
-    assign start_tcnt = age_q - FilterDelay;
+    assign vote_major = (vote_ones >= VoteMajority);
+    assign vote_bare = (vote_ones == VoteMajority) || (vote_ones == VoteMinority);
+
+    // Three votes of one level win only when that level also held on the
+    // clock before the first of them, on the clock after the last, or on a
+    // fourth vote: a pulse under two ticks that covers three tick samples
+    // starts on the first one's clock and ends on the third one's, so it
+    // never outvotes the bit. For a run that ends on this tick's vote the
+    // clock after it is the next cycle's sync_i.
+    always_comb begin
+      for (int j = 0; j < RunStarts; j++) begin
+        run_bare[j] = vote_bare && (votes[j] == vote_major) && (votes[j+1] == vote_major) &&
+            (votes[j+2] == vote_major) && (votes_prev[j] != vote_major);
+      end
+    end
+
+    assign run_unsupported = |run_bare[RunStarts-2:0];
+    assign run_newest = run_bare[RunStarts-1];
+    assign samp_val = run_unsupported ? !vote_major : vote_major;
+    assign samp_late = run_newest;
+
+    // After a flip of the filter the age is at least FilterDelay (three low
+    // tick samples since the start edge); a high run that the filter
+    // rejects but the vote counts can start the frame at once with age 0
+    // or 1, a negative lead.
+    assign start_tcnt = (age_q >= FilterDelay) ? (age_q - FilterDelay) : (TcntLeadWrap + age_q);
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_age_range, age_q <= AgeMax)
-    `OT_ASSERT(a_age_at_start, start_detect |-> age_q >= FilterDelay)
-    `OT_ASSERT(a_hist_hold_off_tick, !tick_i |=> $stable(hist_q) && $stable(age_q))
+    `OT_ASSERT(a_age_at_start,
+               start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
+    `OT_ASSERT(a_tcnt_start,
+               state_q == RX_START |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
+    `OT_ASSERT(a_hist_hold_off_tick,
+               !tick_i |=> $stable(hist_q) && $stable(phist_q) && $stable(age_q))
+    // Four or five votes of one level always decide; only a bare majority
+    // can be overturned or left to the next clock sample, and at most one
+    // run of three exists among five votes.
+    `OT_ASSERT(a_vote_clear, !vote_bare |-> samp_val == vote_major && !samp_late)
+    `OT_ASSERT(a_vote_overturn, samp_val != vote_major |-> vote_bare && run_unsupported)
+    `OT_ASSERT(a_vote_one_run, $onehot0(run_bare))
+    `OT_ASSERT(a_vote_late_major, samp_late |-> samp_val == vote_major)
 `endif
   end else begin : g_line
     assign samp_val   = line_i;
+    assign samp_late  = 1'b0;
     assign start_tcnt = '0;
+
+`ifndef SYNTHESIS
+    `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
+`endif
   end
 
   assign tick_bit_last = tick_i && (tcnt_q == TcntBitLast);
@@ -197,7 +297,12 @@ module ot_uart_rx
   // An adoption cycle starts no frame, so a frame starts and ends under one
   // set of settings; a line still low in the next cycle starts it then.
   assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !line_i && !adopt_i;
-  assign false_start = (state_q == RX_START) && tick_half_last && samp_val;
+  assign requal_sample = (state_q == RX_START) && tick_half_last;
+  // A re-qualification left to the next clock sample goes on to DATA and
+  // turns into a false start there if that sample is high.
+  assign requal_fail = requal_sample && samp_val && !samp_late;
+  assign late_false_start = late_fix_q && late_start_q && sync_i;
+  assign false_start = requal_fail || late_false_start;
   assign bit_sample = (state_q == RX_DATA) && tick_bit_last;
   assign last_bit = (bit_idx_q == last_bit_idx);
   assign par_sample = (state_q == RX_PARITY) && tick_bit_last;
@@ -210,17 +315,18 @@ module ot_uart_rx
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
   // on the sampling tick. It rests at 0 while hunting or waiting for the line,
   // starts the frame at the 8x lead (0 at 16x), and in BREAK_WAIT a low
-  // sample restarts the idle bit time.
+  // sample restarts the idle bit time. A negative 8x lead starts START's
+  // count above HALF-1, and it wraps at OS-1 on its way there.
   assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
     tcnt_d = tcnt_q;
     if (start_detect) begin
       tcnt_d = start_tcnt;
-    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT)) begin
+    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start) begin
       tcnt_d = '0;
     end else if (tick_i) begin
-      if (tick_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
+      if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
         tcnt_d = '0;
       end else begin
         tcnt_d = tcnt_q + TcntW'(1);
@@ -247,11 +353,15 @@ module ot_uart_rx
       end
       RX_START: begin
         if (tick_last) begin
-          state_d = samp_val ? RX_HUNT : RX_DATA;
+          state_d = requal_fail ? RX_HUNT : RX_DATA;
         end
       end
+      // A re-qualification settled high in the first DATA cycle is a false
+      // start; no sample tick can come in that cycle.
       RX_DATA: begin
-        if (tick_last && last_bit) begin
+        if (late_false_start) begin
+          state_d = RX_HUNT;
+        end else if (tick_last && last_bit) begin
           state_d = par_en ? RX_PARITY : RX_STOP1;
         end
       end
@@ -310,6 +420,40 @@ module ot_uart_rx
   // Each bit is written at its own index, so the data is LSB aligned at
   // every point and the bits at and above data_bits stay at the 0 they were
   // cleared to when the frame started.
+  //
+  // A data, parity or re-qualification sample whose vote the next clock
+  // sample decides takes the majority at its tick and that clock sample in
+  // the next cycle. Its bit counts towards the break check only then, with
+  // its settled value. Stop samples are never deferred, so the strobe and
+  // the trigger keep their cycle.
+  assign late_sample = samp_late && (bit_sample || par_sample || requal_sample);
+  assign late_data   = late_fix_q && !late_start_q && !late_par_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_fix_q   <= 1'b0;
+      late_start_q <= 1'b0;
+      late_par_q   <= 1'b0;
+      late_idx_q   <= '0;
+    end else begin
+      late_fix_q <= late_sample;
+      if (late_sample) begin
+        late_start_q <= requal_sample;
+        late_par_q   <= par_sample;
+        late_idx_q   <= bit_idx_q;
+      end
+    end
+  end
+
+  always_comb begin
+    data_late = data_q;
+    for (int k = 0; k < DataW; k++) begin
+      if (late_idx_q == BitIdxW'(k)) begin
+        data_late[k] = sync_i;
+      end
+    end
+  end
+
   always_comb begin
     bit_idx_d  = bit_idx_q;
     data_d     = data_q;
@@ -332,11 +476,18 @@ module ot_uart_rx
         bit_idx_d = bit_idx_q + BitIdxW'(1);
       end
       ones_odd_d = ones_odd_q ^ samp_val;
-      any_one_d  = any_one_q | samp_val;
+      any_one_d  = any_one_q | (samp_val && !samp_late);
     end else if (par_sample) begin
       // Even: data and parity bit hold an even number of ones; odd: odd.
       par_err_d = ones_odd_q ^ samp_val ^ par_odd;
-      any_one_d = any_one_q | samp_val;
+      any_one_d = any_one_q | (samp_val && !samp_late);
+    end else if (late_data) begin
+      data_d     = data_late;
+      ones_odd_d = ones_odd_q ^ (data_q != data_late);
+      any_one_d  = any_one_q | sync_i;
+    end else if (late_fix_q && late_par_q) begin
+      par_err_d = ones_odd_q ^ sync_i ^ par_odd;
+      any_one_d = any_one_q | sync_i;
     end
   end
 
@@ -364,9 +515,9 @@ module ot_uart_rx
   // line, but it gives no strobe, trigger, history entry or record.
   assign drop_frame = frame_stale_q || ts_clear_i;
 
-  // Combinational from flops only (the filtered line, or at 8x a five-input
-  // vote of the synchronizer and sample flops), so the matcher's hit and the
-  // trigger flop behind it stay a few gates deep.
+  // Combinational from flops only (the filtered line, a mux of two flops, or
+  // at 8x a five-input vote of the synchronizer and sample flops), so the
+  // matcher's hit and the trigger flop behind it stay a few gates deep.
   assign strobe_o = stop1_sample && !drop_frame;
   assign brk_o = strobe_o && brk_now;
   assign framing_o = strobe_o && !samp_val && any_one_q;
@@ -444,20 +595,47 @@ module ot_uart_rx
 
   // ------------------------------------------------------ edge timestamp
   // The synchronized line is watched unfiltered so that the timestamp names
-  // the start edge to one clock. Every falling edge is latched; a frame takes
-  // its copy when its start is detected, so edges inside it never move its
-  // timestamp, and a real start edge during a rejected false start is kept.
-  assign edge_load = !sync_i && sync_prev_q;
+  // the start edge to one clock. The edge register takes the first falling
+  // edge after a high run the filter would pass (three tick samples and one
+  // clock more, before the first or after the third) and then locks: a pulse
+  // inside the start bit that the filter rejects, or an edge inside the
+  // frame, never moves the timestamp, and a real start edge during a rejected
+  // false start is kept. A frame takes its copy when its start is detected.
+  assign high_run_passed = sync_i && ((high_ticks_q == HighTicksMax) ||
+                                      (tick_i && (high_ticks_q == HighTicksMax - RunW'(1))
+                                       && high_early_q));
+  assign edge_load = !sync_i && sync_prev_q && !edge_lock_q;
+
+  always_comb begin
+    high_ticks_d = high_ticks_q;
+    if (!sync_i) begin
+      high_ticks_d = '0;
+    end else if (tick_i && (high_ticks_q != HighTicksMax)) begin
+      high_ticks_d = high_ticks_q + RunW'(1);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_prev_q   <= 1'b1;
+      high_ticks_q  <= HighTicksMax;
+      high_early_q  <= 1'b1;
+      edge_lock_q   <= 1'b0;
       edge_ts_q     <= '0;
       start_ts_q    <= '0;
       edge_stale_q  <= 1'b0;
       frame_stale_q <= 1'b0;
     end else begin
-      sync_prev_q <= sync_i;
+      sync_prev_q  <= sync_i;
+      high_ticks_q <= high_ticks_d;
+      if (tick_i && sync_i && (high_ticks_q == '0)) begin
+        high_early_q <= sync_prev_q;
+      end
+      if (edge_load) begin
+        edge_lock_q <= 1'b1;
+      end else if (high_run_passed) begin
+        edge_lock_q <= 1'b0;
+      end
       if (edge_load) begin
         edge_ts_q <= ts_i;
       end
@@ -466,6 +644,7 @@ module ot_uart_rx
       end
       // ts_clear_i spans the arm cycle and the synchronizer's latency after
       // it: an edge latched then was sampled on rx_i before the new time base.
+      // A locked register keeps its edge, and with it that edge's staleness.
       if (ts_clear_i) begin
         edge_stale_q <= 1'b1;
       end else if (edge_load) begin
@@ -513,7 +692,9 @@ module ot_uart_rx
   assign inflight_o = ((state_q == RX_STOP2) && capt_q) || (frame_valid_q && frame_q.capt);
   // A clear in the data_done cycle drops the frame as well.
   assign data_done_o = data_done_q && !ts_clear_i;
-  assign data_o = data_q;
+  // The settled bit shows in its own cycle, which for the last data bit is
+  // the data_done cycle in which the matcher takes the data.
+  assign data_o = late_data ? data_late : data_q;
   assign frame_valid_o = frame_valid_q;
   assign frame_o = frame_q;
 
@@ -531,7 +712,6 @@ module ot_uart_rx
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
   // A frame ending on a low stop sample never leads straight back to HUNT.
   `OT_ASSERT(a_resync_after_framing, done_o && !samp_val && !brk_o |=> state_q == RX_LINE_WAIT)
-  `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
   `OT_ASSERT(a_bit_idx_range, bit_idx_q <= NbMax - BitIdxW'(1))
   `OT_ASSERT(a_strobe_in_stop1, strobe_o |-> state_q == RX_STOP1 && tick_i)
   `OT_ASSERT(a_one_event, $onehot0({start_detect, false_start, bit_sample, par_sample,
@@ -571,8 +751,36 @@ module ot_uart_rx
   logic frame_waits;
   assign frame_waits = frame_valid_q && !frame_ready_i && !done_o && !ts_clear_i;
   `OT_ASSERT(a_frame_held, frame_waits |=> frame_valid_q && $stable(frame_q))
+  // The edge register loads only while unlocked, and the lock releases only
+  // after a high run of three tick samples and one clock more.
+  `OT_ASSERT(a_edge_locked_holds, edge_lock_q |=> $stable(edge_ts_q))
+  `OT_ASSERT(a_edge_load_locks, edge_load |=> edge_lock_q && edge_ts_q == $past(ts_i))
+  `OT_ASSERT(a_edge_lock_release, edge_lock_q && !high_run_passed |=> edge_lock_q)
+  `OT_ASSERT(a_edge_unlock_stays, !edge_lock_q && !edge_load |=> !edge_lock_q)
+  `OT_ASSERT(a_high_ticks_low, !sync_i |=> high_ticks_q == '0)
+  `OT_ASSERT(a_high_ticks_hold, !tick_i && sync_i |=> $stable(high_ticks_q))
+  // Only a load replaces the edge, so only a load can make it fresh.
+  `OT_ASSERT(a_edge_fresh_by_load, edge_stale_q && !edge_load |=> edge_stale_q)
   // The idle flag is raised only at an idle point: no frame in progress.
   `OT_ASSERT(a_idle_at_idle_point, idle_o |-> state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})
+  // A sample is settled in the one cycle after a data, parity or
+  // re-qualification sample tick; stop samples are never deferred.
+  logic late_source;
+  logic any_event;
+  assign late_source = bit_sample || par_sample || requal_sample;
+  assign any_event   = late_source || stop1_sample || stop2_sample || start_detect;
+  `OT_ASSERT(a_late_one_cycle, late_fix_q |=> !late_fix_q)
+  `OT_ASSERT(a_late_after_sample, late_fix_q |-> $past(late_source))
+  `OT_ASSERT(a_late_kind, late_fix_q |-> !(late_start_q && late_par_q))
+  `OT_ASSERT(a_stop_not_deferred, stop1_sample || stop2_sample |=> !late_fix_q)
+  `OT_ASSERT(a_late_no_event, late_fix_q |-> !any_event)
+  // A false start outside START is the settled re-qualification, and only
+  // in the cycle after its tick.
+  `OT_ASSERT(a_false_start_late, false_start && state_q != RX_START |-> late_false_start)
+  `OT_ASSERT(a_late_false_start, late_false_start |-> $past(requal_sample))
+  `OT_ASSERT(a_late_false_start_hunt, late_false_start |=> state_q == RX_HUNT && tcnt_q == '0)
+  `OT_ASSERT(a_data_o_settled, !late_data |-> data_o == data_q)
+  `OT_ASSERT(a_data_o_late, late_data |=> data_q == $past(data_o))
 `endif
 
 endmodule
