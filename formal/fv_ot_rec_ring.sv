@@ -8,7 +8,8 @@ module fv_ot_rec_ring
 #(
     parameter  int unsigned PRE_DEPTH = 4,
     parameter  int unsigned ITEM_MAX  = 1,
-    localparam int unsigned PTR_W     = $clog2(2 * PRE_DEPTH) + 1
+    parameter  int unsigned DEPTH     = 2 * PRE_DEPTH,
+    localparam int unsigned PTR_W     = $clog2(DEPTH) + 1
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -26,7 +27,7 @@ module fv_ot_rec_ring
     input logic                 flush_capt_i
 );
 
-  localparam int unsigned RingDepth = 2 * PRE_DEPTH;
+  localparam int unsigned RingDepth = DEPTH;
   localparam int unsigned AddrW = PTR_W - 1;
   localparam logic [PTR_W-1:0] RingDepthCount = PTR_W'(RingDepth);
   localparam logic [PTR_W-1:0] ItemMaxCount = PTR_W'(ITEM_MAX);
@@ -43,7 +44,8 @@ module fv_ot_rec_ring
 
   ot_rec_ring #(
       .PRE_DEPTH(PRE_DEPTH),
-      .ITEM_MAX (ITEM_MAX)
+      .ITEM_MAX (ITEM_MAX),
+      .DEPTH    (DEPTH)
   ) dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

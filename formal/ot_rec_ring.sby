@@ -3,13 +3,15 @@
 # pointer logic is the same for every power of two); prove_default: 32;
 # prove_items: items of up to 3 records at PRE_DEPTH 4; prove_items_max:
 # up to 4, the limit; prove_items_min: up to 2 at PRE_DEPTH 2, the smallest
-# that allows items.
+# that allows items; prove_depth: PRE_DEPTH 1 in a buffer of 16 entries, the
+# capture path's DEPTH for eight lanes, above 2 x PRE_DEPTH.
 [tasks]
 prove
 prove_default
 prove_items
 prove_items_max
 prove_items_min
+prove_depth
 cover
 cover_items
 
@@ -22,6 +24,7 @@ prove_default: depth 3
 prove_items: mode prove
 prove_items_max: mode prove
 prove_items_min: mode prove
+prove_depth: mode prove
 cover: mode cover
 cover: depth 16
 cover_items: mode cover
@@ -33,6 +36,7 @@ prove_default: smtbmc bitwuzla
 prove_items: abc pdr
 prove_items_max: abc pdr
 prove_items_min: abc pdr
+prove_depth: abc pdr
 cover: smtbmc yices
 cover_items: smtbmc yices
 
@@ -44,6 +48,7 @@ prove_items: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring.s
 cover_items: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring.sv --top fv_ot_rec_ring -G PRE_DEPTH=4 -G ITEM_MAX=3
 prove_items_max: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring.sv --top fv_ot_rec_ring -G PRE_DEPTH=4 -G ITEM_MAX=4
 prove_items_min: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring.sv --top fv_ot_rec_ring -G PRE_DEPTH=2 -G ITEM_MAX=2
+prove_depth: read_slang ot_pkg.sv ot_ram_1r1w.sv ot_rec_ring.sv fv_ot_rec_ring.sv --top fv_ot_rec_ring -G PRE_DEPTH=1 -G DEPTH=16
 prep -top fv_ot_rec_ring
 
 [files]

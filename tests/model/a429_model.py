@@ -745,7 +745,9 @@ class A429Chain:
         self.shadow = CfgShadow(n_ch)
         self.pack = RecPack(n_ch)
         self.ctrl = capture_model.CtrlModel(n_ch)
-        self.ring = capture_model.RingModel(pre_depth_param, item_max=ITEM_MAX)
+        self.ring = capture_model.RingModel(
+            pre_depth_param, item_max=ITEM_MAX,
+            depth=capture_model.buffer_depth(pre_depth_param, n_ch, ITEM_MAX))
 
     def signature(self):
         ring = self.ring

@@ -96,9 +96,16 @@ def retained_items(records, pre_depth, pre_depth_param=32, item_max=1, pre_count
     return [record for item in kept for record in item] + list(records[pre_count:])
 
 
-def ptr_width(pre_depth_param):
-    """PTR_W = $clog2(2 * PRE_DEPTH) + 1 (spec 12)."""
-    return (2 * pre_depth_param - 1).bit_length() + 1
+def buffer_depth(pre_depth_param, n_hit=1, item_max=1):
+    """Buffer entries (spec 7.1): 2 x max(PRE_DEPTH, S), S = N_HIT x ITEM_MAX
+    rounded up to a power of two."""
+    lanes = 1 << (n_hit * item_max - 1).bit_length()
+    return 2 * max(pre_depth_param, lanes)
+
+
+def ptr_width(pre_depth_param, n_hit=1, item_max=1):
+    """PTR_W = $clog2(DEPTH) + 1 (spec 12)."""
+    return (buffer_depth(pre_depth_param, n_hit, item_max) - 1).bit_length() + 1
 
 
 class PackModel:
@@ -147,8 +154,10 @@ class PackModel:
 
 
 class RingModel:
-    """ot_rec_ring: 2 x PRE_DEPTH entries, pointers wp/rp/cp with a wrap bit,
-    and items of up to ``item_max`` records (spec 7.1, 7.5).
+    """ot_rec_ring: ``depth`` entries (parameter DEPTH, default 2 x
+    PRE_DEPTH; ``ot_capture_path`` gives ``buffer_depth``), pointers
+    wp/rp/cp with a wrap bit, and items of up to ``item_max`` records (spec
+    7.1, 7.5, 12).
 
     Inputs: ``clear``, ``store``, ``pretrig``, ``pre_depth`` (raw 6 bits),
     ``push``, ``push_rec`` (packed int), ``push_len`` (the item's record
@@ -172,7 +181,7 @@ class RingModel:
     across ``clear``) had ``item_cont`` (bit 63) 0; with ``item_max`` 1 every
     push is a head and bit 63 is not looked at. The head decides for the
     whole item: written in PRETRIG when the clamped ``pre_depth`` is not 0;
-    after the trigger written when ``held + push_len <= 2 x PRE_DEPTH``, else
+    after the trigger written when ``held + push_len <= DEPTH``, else
     the whole item is dropped and the drop count (items) rises; any other
     head, and its item, is discarded. A later record of the item is written
     exactly when its head was, whatever the state in its cycle, unless a
@@ -192,13 +201,15 @@ class RingModel:
     it.
     """
 
-    def __init__(self, pre_depth_param=32, item_max=1, strict=True):
+    def __init__(self, pre_depth_param=32, item_max=1, strict=True, depth=None):
         assert 1 <= item_max <= min(ITEM_MAX_LIMIT, pre_depth_param), \
             f"ITEM_MAX {item_max} outside 1..min(4, PRE_DEPTH)"
         self.pre_depth_param = pre_depth_param
         self.item_max = item_max
         self.strict = strict
-        self.depth = 2 * pre_depth_param
+        self.depth = depth or 2 * pre_depth_param
+        assert self.depth >= 2 * pre_depth_param and not self.depth & (self.depth - 1), \
+            f"DEPTH {self.depth}: a power of two, at least 2 x PRE_DEPTH"
         # A pointer with a wrap bit counts modulo twice the depth (a plain
         # PTR_W-bit wrap when the depth is a power of two).
         self.ptr_mod = 2 * self.depth

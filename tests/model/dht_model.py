@@ -761,7 +761,9 @@ class DhtChain:
         sync = sync_lines(raw_at_edge, end_cycle, self.n_ch)
         fe = self.fe = FrontEnd(self.n_ch, self.clk_per_us)
         ctrl = capture_model.CtrlModel(self.n_ch)
-        ring = capture_model.RingModel(self.pre_depth_param, item_max=ITEM_MAX)
+        ring = capture_model.RingModel(
+            self.pre_depth_param, item_max=ITEM_MAX,
+            depth=capture_model.buffer_depth(self.pre_depth_param, self.n_ch, ITEM_MAX))
         self.retained = {}
         outs, readings, pushes = [], [], []
         trig_changes, arm_starts, firings, glbs, hit_cycles = [(0, 0)], [], [], [], []

@@ -18,13 +18,13 @@ from cocotbext.uart import UartSource
 from model import capture_model, rx_model, trig_model
 from model.ot_types import (CAP_FLUSH, CAP_PRETRIG, CAP_TRIGGERED, ChCfg, Frame, GlbCfg, Record,
                             pack_cfg)
-from top_bench import (BURST_LEN, MAX_OUTSTANDING, OVERSAMPLE, PARAMS, PERIOD_NS, PRE_DEPTH,
+from top_bench import (ACC_W, BURST_LEN, MAX_OUTSTANDING, OVERSAMPLE, PARAMS, PERIOD_NS, PRE_DEPTH,
                        TS_MASK, TopBench, TxFormat, capture_chain, channel_cfg, rec_str,
                        stall_gen, to_frame)
 from top_bench import block_stall_gen as slow_gen  # a slow memory
 
 N_CH = int(PARAMS.get("N_CH", 4))
-DEPTH = 2 * PRE_DEPTH
+DEPTH = capture_model.buffer_depth(PRE_DEPTH, N_CH)
 LOST_COUNT_MAX = 7
 
 
@@ -184,6 +184,7 @@ class ProbeBench:
     stalls = TopBench.stalls
     random_stalls = TopBench.random_stalls
     now = TopBench.now
+    _since_release = TopBench._since_release
     input_cycle = TopBench.input_cycle
     rx_cycle = TopBench.rx_cycle
     out_cycle = TopBench.out_cycle
@@ -374,7 +375,7 @@ class ProbeBench:
         def run_channels(ts_of, clears):
             frames_all, adopts_all, dropped_all = [], [], []
             for c in range(self.n_ch):
-                model = rx_model.RxModel(OVERSAMPLE, 24)
+                model = rx_model.RxModel(OVERSAMPLE, ACC_W)
                 cfgs = [(pend, chans[c]) for pend, chans, _ in applies]
                 for pend, raw in cfgs:
                     model.set_cfg(pend, raw)
@@ -383,7 +384,8 @@ class ProbeBench:
                 for frame in frames + model.dropped:
                     if hasattr(frame, "stop1_err"):
                         frame.framing1_err = frame.stop1_err
-                trig_model.channel_hits(frames, model.adopt_cycles, cfgs, dropped=model.dropped)
+                trig_model.channel_hits(frames, model.adopt_cycles, cfgs, dropped=model.dropped,
+                                        acc_w=ACC_W)
                 frames_all.append(frames)
                 dropped_all.append(model.dropped)
                 adopts_all.append(model.adopt_cycles)

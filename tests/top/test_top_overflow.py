@@ -1,7 +1,7 @@
 """Memory backpressure beyond the buffer: AWREADY and WREADY held low while
-more records arrive than the 2 x PRE_DEPTH buffer holds. Records beyond it
-are dropped, the next written record carries lost = 1 and the saturated
-lost_count, ovf_o sets, and the next arm clears it.
+more records arrive than the buffer's DEPTH entries hold (spec 7.1). Records
+beyond it are dropped, the next written record carries lost = 1 and the
+saturated lost_count, ovf_o sets, and the next arm clears it.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
@@ -12,10 +12,11 @@ BUILD = {
 import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
+from model.capture_model import buffer_depth
 from model.ot_types import PAR_NONE, GlbCfg, Record
-from top_bench import PRE_DEPTH, TopBench, TxFormat, channel_cfg, rec_str
+from top_bench import N_CH, PRE_DEPTH, TopBench, TxFormat, channel_cfg, rec_str
 
-BUFFER = 2 * PRE_DEPTH
+BUFFER = buffer_depth(PRE_DEPTH, N_CH)
 
 
 async def traffic(bench, rng, frames):

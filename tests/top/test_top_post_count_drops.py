@@ -15,12 +15,13 @@ BUILD = {
 import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
+from model.capture_model import buffer_depth
 from model.ot_types import PAR_NONE, Record
-from top_bench import (PRE_DEPTH, GlbCfg, TopBench, TxFormat, block_stall_gen, channel_cfg,
-                       rec_str)
+from top_bench import (N_CH, PRE_DEPTH, GlbCfg, TopBench, TxFormat, block_stall_gen,
+                       channel_cfg, rec_str)
 
 TRIGGER_BYTE = 0xA5
-BUFFER = 2 * PRE_DEPTH
+BUFFER = buffer_depth(PRE_DEPTH, N_CH)
 
 
 def payload(rng, count):

@@ -47,8 +47,10 @@ def frames_for(rng, fmt, count, avoid):
 
 
 async def traffic(bench, channels, count, avoid, stagger):
-    """Frames on the given channels, at once or (stagger) one channel after
-    another so that a two-entry buffer is never asked to hold more."""
+    """Frames on the given channels, at once or (stagger) one frame at a time,
+    channel after channel, 2 to 6 us apart: at PRE_DEPTH 1 records then reach
+    the buffer (DEPTH entries, 8 at four channels) far slower than the
+    one-beat bursts free it, so none is dropped and no push races a commit."""
     rng = bench.rng
     if stagger:
         for _ in range(count):

@@ -4,6 +4,7 @@ and output edge by cycle, memory (AxiRamWrite with stalls and error
 injection), and the model chain that predicts records and trig_o.
 """
 import ast
+import math
 import os
 import random
 import shutil
@@ -27,6 +28,7 @@ from model.ot_types import (CAP_FLUSH, CAP_PRETRIG, CAP_TRIGGERED, PAR_EVEN, PAR
 
 N_CH = 4
 PERIOD_NS = 20
+SINCE_RELEASE_MARGIN_NS = 0.01
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 OVERSAMPLE = int(PARAMS.get("OVERSAMPLE", 16))
 ACC_W = int(PARAMS.get("ACC_W", 24))
@@ -258,17 +260,23 @@ class TopBench:
     def now(self):
         return get_sim_time("ns")
 
+    def _since_release(self, time_ns):
+        """Whole nanoseconds since the reset release. A later test of the same
+        simulation may release a picosecond after a whole nanosecond, so the
+        difference is floored with a 10 ps margin, not truncated."""
+        return math.floor(time_ns - self.t_release + SINCE_RELEASE_MARGIN_NS)
+
     def input_cycle(self, time_ns):
         """Cycle in which an input set at a falling edge is sampled (at its end)."""
-        return int(time_ns - self.t_release) // PERIOD_NS
+        return self._since_release(time_ns) // PERIOD_NS
 
     def rx_cycle(self, time_ns):
         """Cycle whose starting edge first samples an rx_i change at a falling edge."""
-        return int(time_ns - self.t_release) // PERIOD_NS + 1
+        return self._since_release(time_ns) // PERIOD_NS + 1
 
     def out_cycle(self, time_ns):
         """Cycle in which a flop output that changed at a rising edge holds its value."""
-        return int(time_ns - self.t_release - PERIOD_NS // 2) // PERIOD_NS + 1
+        return self._since_release(time_ns - PERIOD_NS // 2) // PERIOD_NS + 1
 
     def cycle_now(self):
         return self.input_cycle(self.now())
@@ -859,7 +867,7 @@ def capture_chain(n_ch, frames, dropped, arm, glb_at, wr_idle, ring_empty, bus_e
     cycle, pushes [ChainPush], frames discarded from a frame register by
     ts_clear [(cycle, channel, frame)])."""
     pre_depth_param = pre_depth_param or PRE_DEPTH
-    depth = 2 * pre_depth_param
+    depth = capture_model.buffer_depth(pre_depth_param, n_ch)
     ctrl = capture_model.CtrlModel(n_ch)
     pack = capture_model.PackModel(n_ch)
     strobes = {}

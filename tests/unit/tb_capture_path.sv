@@ -12,7 +12,8 @@ module tb_capture_path #(
     parameter int unsigned BURST_LEN       = 16,
     parameter int unsigned MAX_OUTSTANDING = 2,
     parameter int unsigned GlbW            = $bits(ot_pkg::glb_cfg_t),
-    parameter int unsigned PtrW            = $clog2(2 * PRE_DEPTH) + 1
+    // wide enough for the buffer counts at any DEPTH the capture path gives
+    parameter int unsigned PtrW            = 8
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -147,8 +148,8 @@ module tb_capture_path #(
   assign obs_drain_o        = u_dut.u_capture_ctrl.drain_o;
   assign obs_flush_o        = u_dut.u_capture_ctrl.flush_o;
   assign obs_trig_lost_o    = u_dut.u_capture_ctrl.trig_lost_o;
-  assign obs_avail_o        = u_dut.u_rec_ring.avail_o;
-  assign obs_held_o         = u_dut.u_rec_ring.held_o;
+  assign obs_avail_o        = PtrW'(u_dut.u_rec_ring.avail_o);
+  assign obs_held_o         = PtrW'(u_dut.u_rec_ring.held_o);
   assign obs_empty_o        = u_dut.u_rec_ring.empty_o;
   assign obs_stored_o       = u_dut.u_rec_ring.stored_o;
   assign obs_stored_trig_o  = u_dut.u_rec_ring.stored_trig_o;
@@ -156,7 +157,7 @@ module tb_capture_path #(
   assign obs_rd_data_o      = u_dut.u_rec_ring.rd_data_o;
   assign obs_rd_en_o        = u_dut.u_axi_writer.rd_en_o;
   assign obs_commit_o       = u_dut.u_axi_writer.commit_o;
-  assign obs_commit_len_o   = u_dut.u_axi_writer.commit_len_o;
+  assign obs_commit_len_o   = PtrW'(u_dut.u_axi_writer.commit_len_o);
   assign obs_wr_idle_o      = u_dut.u_axi_writer.idle_o;
   assign obs_wr_bus_err_o   = u_dut.u_axi_writer.bus_err_o;
 

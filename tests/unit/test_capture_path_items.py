@@ -12,7 +12,9 @@ item it belongs to must have been pushed whole before it (no half-formed item re
 the bus). At the end of each capture memory must hold exactly the predicted records in
 order: whole items as the front end pushed them, lost and lost_count on heads only and
 as the drops say, the trigger address at the trigger item's head, post_count items
-after it; after a bus error only the last item below wr_ptr_o may be cut.
+after it; after a bus error only the last item below wr_ptr_o may be cut. With a
+memory that never stalls, an item of ITEM_MAX records on every lane at once, in
+every round, is never dropped (spec 7.1).
 """
 BUILD = {
     "toplevel": "tb_capture_path",
@@ -26,6 +28,8 @@ BUILD = {
         {"name": "im2_pd8", "parameters": {"PRE_DEPTH": 8, "ITEM_MAX": 2, "BURST_LEN": 5,
                                            "N_HIT": 1}},
         {"name": "im1", "parameters": {"ITEM_MAX": 1, "N_HIT": 4}},
+        {"name": "nh8_pd1", "parameters": {"N_HIT": 8, "PRE_DEPTH": 1, "ITEM_MAX": 1,
+                                           "BURST_LEN": 1, "MAX_OUTSTANDING": 1}},
     ],
     "timeout_s": 900,
 }
@@ -43,8 +47,8 @@ from cocotbext.axi.constants import AxiResp
 
 from common import axi_stalls
 from common.axi_stalls import stall_gen
-from model.capture_model import (CtrlModel, RingModel, TrigAddrModel, retained_items,
-                                 split_items)
+from model.capture_model import (CtrlModel, RingModel, TrigAddrModel, buffer_depth,
+                                 retained_items, split_items)
 from model.ot_types import (AXI_DECERR, AXI_EXOKAY, AXI_SLVERR, CAP_FLUSH,
                             CAP_HALTED, CAP_IDLE, CAP_PRETRIG, CAP_TRIGGERED, GlbCfg)
 
@@ -54,7 +58,7 @@ PRE_DEPTH = PARAMS.get("PRE_DEPTH", 32)
 ITEM_MAX = PARAMS.get("ITEM_MAX", 1)
 BURST_LEN = PARAMS.get("BURST_LEN", 16)
 MAX_OUTSTANDING = PARAMS.get("MAX_OUTSTANDING", 2)
-DEPTH = 2 * PRE_DEPTH
+DEPTH = buffer_depth(PRE_DEPTH, N_HIT, ITEM_MAX)
 STATE_NAMES = {CAP_IDLE: "IDLE", CAP_PRETRIG: "PRETRIG", CAP_TRIGGERED: "TRIGGERED",
                CAP_FLUSH: "FLUSH", CAP_HALTED: "HALTED"}
 ITEM_CONT = 1 << 63
@@ -112,6 +116,11 @@ class FrontEnd:
         self.event_prob = 0.0
         self.hit_prob = 0.3
         self.events = []
+        # Rounds: an event of ITEM_MAX records on every lane in one strobe cycle,
+        # round_gap cycles apart while the controller stores; each entry the hit mask.
+        self.round_hits = []
+        self.round_gap = 0
+        self.next_round = 0
 
     def reset(self):
         self.waiting = []
@@ -165,6 +174,19 @@ class FrontEnd:
         if head is not None and head.capt:
             inflight |= 1 << head.channel
         hit = 0
+        if self.round_hits and pre["store"] and cycle >= self.next_round:
+            hits = self.round_hits.pop(0)
+            self.next_round = cycle + self.round_gap
+            for channel in range(N_HIT):
+                is_hit = (hits >> channel) & 1
+                hit |= is_hit << channel
+                trigger = is_hit & pre["fire"]
+                event = Event(channel, cycle, is_hit, trigger, pre["capture"], cycle + 1,
+                              self.make_item(ITEM_MAX, trigger))
+                for index, record in enumerate(event.records):
+                    self.by_seq[record & SEQ_MASK] = (event, index)
+                self.events.append(event)
+                self.waiting.append(event)
         for channel in range(N_HIT):
             if rng.random() < self.event_prob and len(self.waiting) < 8:
                 is_hit = int(rng.random() < self.hit_prob)
@@ -250,7 +272,7 @@ class Bench:
 
     def model_reset(self):
         self.ctrl = CtrlModel(N_HIT)
-        self.ring = RingModel(PRE_DEPTH, item_max=ITEM_MAX)
+        self.ring = RingModel(PRE_DEPTH, item_max=ITEM_MAX, depth=DEPTH)
         self.trig = TrigAddrModel()
         self.capture = None
         self.wr_ptr = 0
@@ -711,3 +733,37 @@ async def items_random(dut):
     bench.finish_capture("end of test")
     assert bench.checked >= sessions
     bench.stalls()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def lanes_together(dut):
+    """Every lane completes an item of ITEM_MAX records in the same strobe cycle,
+    round after round, the pre-trigger records held at the trigger round, and the
+    memory never stalls (AWREADY and WREADY high, B one cycle after the last beat):
+    no item is dropped, ovf_o stays low, memory holds every item (spec 7.1)."""
+    bench = await make_bench(dut, "capture-path-lanes-together")
+    rng = bench.rng
+    bench.stalls()
+    lanes = N_HIT * ITEM_MAX
+    for index, trig_lane in enumerate(rng.sample(range(N_HIT), min(N_HIT, 3))):
+        # Two rounds before the trigger, the trigger round, four after it; a
+        # round every 8 cycles per record lets the writer drain between rounds.
+        gap = 8 * lanes + 8
+        bench.front.round_hits = [0, 0, 1 << trig_lane, 0, 0, 0, 0]
+        bench.front.round_gap = gap
+        bench.front.next_round = 0
+        glb = GlbCfg(ring_base=MEM_BASE + 0x4000 * (index + 1), ring_size=0x1000,
+                     pre_depth=PRE_DEPTH, flush_timeout=0)
+        await bench.session(glb, 0.0, 5 * gap, "disarm")
+        cap = bench.captures[-1]
+        assert not bench.front.round_hits, "rounds left over"
+        assert cap.triggered, f"capture {index}: no trigger"
+        assert len(cap.written) - cap.pre_count == 5 * lanes, \
+            f"capture {index}: {len(cap.written) - cap.pre_count} records written after the trigger"
+        assert read_int(dut.ovf_o) == 0 and not cap.dropped_items, \
+            f"capture {index}: records dropped with a memory that never stalls"
+        assert cap.trig_seq is not None and read_int(dut.trig_addr_valid_o) == 1
+        dut._log.info("capture %d: %d lanes x %d records, trigger on lane %d, buffer of %d",
+                      index, N_HIT, ITEM_MAX, trig_lane, DEPTH)
+    bench.finish_capture("end of test")
+    assert bench.checked == len(bench.captures)

@@ -4,7 +4,8 @@ registered read, commit, clear, the FLUSH rule for captured frames, the
 stored/stored_trig/dropped_trig flags, reset in operation, random traffic; and
 items of several records (ITEM_MAX 2 and 4): whole-item retention and drops,
 the head's decision for its item, avail over complete items, clear and state
-changes in mid-item, random item traffic."""
+changes in mid-item, random item traffic; and a DEPTH above 2 x PRE_DEPTH (the
+capture path's sizing for many lanes, spec 7.1), with and without items."""
 BUILD = {
     "toplevel": "ot_rec_ring",
     "sources": ["rtl/common/ot_pkg.sv", "rtl/common/ot_ram_1r1w.sv", "rtl/common/ot_rec_ring.sv"],
@@ -16,6 +17,8 @@ BUILD = {
         {"name": "im4_pd4", "parameters": {"PRE_DEPTH": 4, "ITEM_MAX": 4}},
         {"name": "im2_pd4", "parameters": {"PRE_DEPTH": 4, "ITEM_MAX": 2}},
         {"name": "im2_pd2", "parameters": {"PRE_DEPTH": 2, "ITEM_MAX": 2}},
+        {"name": "pd1_d16", "parameters": {"PRE_DEPTH": 1, "DEPTH": 16}},
+        {"name": "im2_pd2_d16", "parameters": {"PRE_DEPTH": 2, "ITEM_MAX": 2, "DEPTH": 16}},
     ],
     "timeout_s": 300,
 }
@@ -34,7 +37,7 @@ from model.ot_types import Record
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 PRE_DEPTH = PARAMS.get("PRE_DEPTH", 32)
 ITEM_MAX = PARAMS.get("ITEM_MAX", 1)
-DEPTH = 2 * PRE_DEPTH
+DEPTH = PARAMS.get("DEPTH", 2 * PRE_DEPTH)
 INPUTS = ("clear", "store", "pretrig", "pre_depth", "push", "push_rec", "push_len", "rd_en",
           "commit", "commit_len", "push_capt", "flush_capt")
 OUTPUTS = ("avail", "held", "empty", "ovf", "stored", "stored_trig", "dropped_trig")
@@ -53,7 +56,7 @@ class Bench:
     def __init__(self, dut, rng):
         self.dut = dut
         self.rng = rng
-        self.model = RingModel(PRE_DEPTH, item_max=ITEM_MAX)
+        self.model = RingModel(PRE_DEPTH, item_max=ITEM_MAX, depth=DEPTH)
         self.cycle = 0
         self.read_back = []   # rd_data_o in each cycle after rd_en_i
         self.pre_depth = 0
@@ -199,7 +202,7 @@ async def wrap_at_trigger(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def full_buffer_drop(dut):
-    """Drops when held is 2 x PRE_DEPTH, lost and lost_count on the next record, saturation
+    """Drops when held is DEPTH, lost and lost_count on the next record, saturation
     at 7, sticky ovf_o cleared by clear_i; dropped_trig_o with the trigger bit of each
     dropped push (and never with a written one); cover: cp_ring_full_drop."""
     bench = Bench(dut, random.Random("rec-ring-full-drop"))
@@ -616,10 +619,10 @@ async def items_trigger_mid_item(dut):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def items_full_drop(dut):
-    """After the trigger a head is written when held + push_len <= 2 x PRE_DEPTH, else
+    """After the trigger a head is written when held + push_len <= DEPTH, else
     its whole item is dropped: dropped_trig_o with the head's trigger bit, the drop
     count counts items (saturating at 7), ovf_o; the next written head carries lost and
-    lost_count, its other records neither; the boundary held = 2 x PRE_DEPTH - push_len
+    lost_count, its other records neither; the boundary held = DEPTH - push_len
     for every length. Cover points: cp_ring_full_drop."""
     bench = Bench(dut, random.Random("rec-ring-items-full-drop"))
     await bench.start()
