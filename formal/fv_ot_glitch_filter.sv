@@ -1,5 +1,6 @@
 // Formal wrapper for ot_glitch_filter: from a saturated count, one pulse of
-// at most two tick samples against the output level never flips the output.
+// any length against the output level, under free ticks, flips the output
+// only when it covers three tick samples and one clock sample beyond them.
 
 module fv_ot_glitch_filter (
     input logic clk_i,
@@ -13,7 +14,9 @@ module fv_ot_glitch_filter (
 
   localparam logic [1:0] CntMax = 2'd3;
   localparam logic [1:0] CntMin = 2'd0;
-  localparam logic [1:0] PulseTicksMax = 2'd2;
+  localparam logic [1:0] PulseTicksTwo = 2'd2;
+  // Tick samples that end a count from saturation to the other level.
+  localparam logic [1:0] PulseTicksFlip = 2'd3;
 
   typedef enum logic [1:0] {
     PH_FREE  = 2'd0,
@@ -40,18 +43,30 @@ module fv_ot_glitch_filter (
   phase_e       phase_q;
   phase_e       phase_d;
   logic         level_q;
-  logic   [1:0] pulse_ticks_q;
+  logic         line_prev_q;  // line_i one cycle earlier, the wrapper's own copy
+  logic   [1:0] pulse_ticks_q;  // tick samples of the pulse so far, saturating
+  logic         lead_q;  // the pulse's first sample is no tick sample
+  logic         beyond_q;  // a pulse sample came after its third tick sample
   logic         saturated;
   logic         pulse_first;
   logic         in_pulse;
   logic         after_pulse;
+  logic         beyond_now;
+  logic         flip_allowed;
   logic         level;
 
-  assign saturated = ((dut.cnt_q == CntMax) && line_o) || ((dut.cnt_q == CntMin) && !line_o);
+  // Saturated at the output level, no flip waiting, and the line at that
+  // level in the cycle before, so that the pulse starts at the cycle given.
+  assign saturated = !dut.flip_wait_q && (line_prev_q == line_o)
+      && (((dut.cnt_q == CntMax) && line_o) || ((dut.cnt_q == CntMin) && !line_o));
   assign pulse_first = (phase_q == PH_FREE) && pulse_start_i && saturated;
   assign in_pulse = pulse_first || ((phase_q == PH_PULSE) && !pulse_end_i);
   assign after_pulse = (phase_q == PH_AFTER) || ((phase_q == PH_PULSE) && pulse_end_i);
   assign level = pulse_first ? line_o : level_q;
+  assign beyond_now = in_pulse && (pulse_ticks_q == PulseTicksFlip);
+  // Three tick samples and a clock sample of the pulse before the first of
+  // them (its first sample is no tick) or after the third.
+  assign flip_allowed = (pulse_ticks_q == PulseTicksFlip) && (lead_q || beyond_q || beyond_now);
 
   always_comb begin
     phase_d = phase_q;
@@ -66,27 +81,33 @@ module fv_ot_glitch_filter (
     if (!rst_ni) begin
       phase_q       <= PH_FREE;
       level_q       <= 1'b1;
+      line_prev_q   <= 1'b1;
       pulse_ticks_q <= '0;
+      lead_q        <= 1'b0;
+      beyond_q      <= 1'b0;
     end else begin
-      phase_q <= phase_d;
+      phase_q     <= phase_d;
+      line_prev_q <= line_i;
       if (pulse_first) begin
         level_q <= line_o;
+        lead_q  <= !tick_i;
       end
-      if (in_pulse && tick_i) begin
+      if (in_pulse && tick_i && (pulse_ticks_q != PulseTicksFlip)) begin
         pulse_ticks_q <= pulse_ticks_q + 2'd1;
+      end
+      if (beyond_now) begin
+        beyond_q <= 1'b1;
       end
     end
   end
 
-  // The pulse: the line against the saturated level, sampled on at most two
-  // ticks, then back at the level for good. The line is the synchronizer's
-  // output, so these are the scenario's definition, not a design obligation.
+  // The pulse: the line against the saturated level for as many cycles as
+  // the solver likes, ticks free, then back at the level for good. The line
+  // is the synchronizer's output, so these are the scenario's definition,
+  // not a design obligation.
   always_comb begin
     if (rst_ni && in_pulse) begin
       assume (line_i == !level);
-    end
-    if (rst_ni && in_pulse && tick_i) begin
-      assume (pulse_ticks_q < PulseTicksMax);
     end
     if (rst_ni && after_pulse) begin
       assume (line_i == level_q);
@@ -94,10 +115,13 @@ module fv_ot_glitch_filter (
   end
 
   // ------------------------------------------------------------ properties
-  // The output keeps the saturated level through the pulse and after it.
+  // The output keeps the saturated level through the pulse and after it
+  // unless the pulse covers three tick samples and one clock sample beyond
+  // them. A pulse shorter than two tick periods never does (spec 4.2), so
+  // it never flips the output, whatever the tick period.
   p_pulse_no_flip :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ((phase_q == PH_FREE) || (line_o == level_q
-      )));
+      ) || flip_allowed));
 
   // The design-side form, also asserted in the RTL: a flip comes only on at
   // least the third tick sample against the output level since the count
@@ -106,23 +130,32 @@ module fv_ot_glitch_filter (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       against_q <= '0;
-    end else if (tick_i) begin
-      if (dut.cnt_d == (dut.line_d ? CntMax : CntMin)) begin
-        against_q <= '0;
-      end else if ((line_i != line_o) && (against_q != 2'd3)) begin
-        against_q <= against_q + 2'd1;
-      end
+    end else if (dut.cnt_d == (dut.line_d ? CntMax : CntMin)) begin
+      against_q <= '0;
+    end else if (tick_i && (line_i != dut.line_q) && (against_q != 2'd3)) begin
+      against_q <= against_q + 2'd1;
     end
   end
 
   p_flip_needs_three :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((dut.line_d == line_o) || (against_q >=
-      2'd2)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((dut.line_d == dut.line_q) ||
+      (against_q >= 2'd2)));
 
-  // Reachability of the worst case: a two-sample pulse has brought the count
-  // one step from the other end.
+  // Reachability: a two-sample pulse has brought the count one step from
+  // the other end; a pulse of exactly three tick samples and nothing beyond
+  // them has had its flip wait and be abandoned; a flip has completed
+  // through flip_wait; a pulse has flipped the output.
   c_two_sample_pulse :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ((phase_q == PH_AFTER) && (pulse_ticks_q ==
-      PulseTicksMax)));
+      PulseTicksTwo)));
+  c_flip_abandoned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (after_pulse && (pulse_ticks_q == PulseTicksFlip) &&
+      !lead_q && !beyond_q && dut.flip_wait_q && (line_o == level_q)));
+  c_flip_wait_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ((phase_q == PH_PULSE) && dut.flip_wait_q &&
+      (line_o != level_q)));
+  c_pulse_flips :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ((phase_q != PH_FREE) && (line_o !=
+      level_q) && lead_q));
 
 endmodule

@@ -6,32 +6,44 @@ module ot_glitch_filter_cover (
     input logic       tick_i,
     input logic       line_i,
     input logic [1:0] cnt_q,
-    input logic       line_q
+    input logic       line_q,
+    input logic       line_d,
+    input logic       flip_wait_q
 );
 
   // Two net samples against a saturated count leave it one step from the
-  // other end; a third flips the output.
+  // other end; a third, with one clock sample more, flips the output.
   logic two_away;
-  logic flip;
-  logic flipped_q;  // the output flipped on the previous tick
+  logic flipped_q;  // the output flipped since the last tick
 
   assign two_away = (line_q && cnt_q == 2'd1) || (!line_q && cnt_q == 2'd2);
-  assign flip = tick_i && two_away && (line_i != line_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flipped_q <= 1'b0;
+    end else if (line_d != line_q) begin
+      flipped_q <= 1'b1;
     end else if (tick_i) begin
-      flipped_q <= flip;
+      flipped_q <= 1'b0;
     end
   end
 
   // After two samples the line is back: the output stays.
   cp_filter_two_sample_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && two_away && (line_i == line_q));
-  // The output flipped on the third sample and the line is back after it.
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !flip_wait_q && two_away &&
+      (line_i == line_q));
+  // The output flipped on the third sample and the line is back at the next
+  // tick.
   cp_filter_three_sample_pulse :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && flipped_q && (line_i != line_q));
+  // The flip of the last tick waited for this clock sample, which holds the
+  // new level: it completes.
+  cp_filter_flip_wait_done :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && (line_i != line_q));
+  // The flip waited and the line is back: a pulse of exactly three tick
+  // samples, abandoned.
+  cp_filter_flip_abandoned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && (line_i == line_q));
 
 endmodule
 

@@ -41,12 +41,25 @@ module ot_uart_rx_cover
     input logic                             in_start,
     input logic                             in_frame,
     input logic                             in_break_wait,
-    input logic                             in_line_wait
+    input logic                             in_line_wait,
+    input logic                             in_data,
+    input logic                             sync_prev_q,
+    input logic                             edge_lock_q,
+    input logic    [                   1:0] high_ticks_q,
+    input logic                             high_early_q,
+    input logic                             edge_stale_q,
+    input logic                             samp_val,
+    input logic                             late_data,
+    input logic                             late_false_start,
+    input logic    [             DataW-1:0] data_q,
+    input logic    [             DataW-1:0] data_late
 );
 
   localparam int unsigned Half = OVERSAMPLE / 2;
   localparam int unsigned RunW = 2;
   localparam int unsigned CountW = 6;
+  // high_ticks in the third tick cycle of a high run, before it counts it.
+  localparam logic [RunW-1:0] HighTicksAtThird = RunW'(2);
 
   // A start edge latched while the receiver was in START, whose START then
   // ended as a false start: the next start takes that edge's timestamp.
@@ -62,6 +75,31 @@ module ot_uart_rx_cover
   // Ticks since a frame completed, while no new frame has started.
   logic              after_done_q;
   logic [CountW-1:0] since_done_q;
+  // A falling edge of the synchronized line in HUNT that the edge lock kept
+  // out of the edge register, since the last load.
+  logic              held_fall_q;
+  // The present low run of the synchronized line: it began on a tick's
+  // clock, and the tick samples it covers (saturating); the previous cycle
+  // was a tick; a low run that covered exactly three tick samples from the
+  // first one's clock to the third one's ended in the last cycle, and no tick
+  // came since (the longest pulse under two ticks, target 3).
+  logic              fall_on_tick_q;
+  logic [  RunW-1:0] low_ticks_q;
+  logic              tick_prev_q;
+  logic              short_pulse_q;
+  logic              rise;
+  logic              fall;
+  logic              short_pulse_end;
+  // The edge lock released in the last cycle on the third tick sample of a
+  // high run that began on a clock before its first (high_early), a cycle
+  // before the count of three would release it; the edge register holds a
+  // value loaded in the cycle after such a release.
+  logic              early_release_q;
+  logic              early_edge_q;
+
+  assign rise = sync_i && !sync_prev_q;
+  assign fall = !sync_i && sync_prev_q;
+  assign short_pulse_end = rise && tick_prev_q && fall_on_tick_q && low_ticks_q == 2'd3;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -72,7 +110,36 @@ module ot_uart_rx_cover
       break_low_q        <= '0;
       after_done_q       <= 1'b0;
       since_done_q       <= '0;
+      held_fall_q        <= 1'b0;
+      early_release_q    <= 1'b0;
+      early_edge_q       <= 1'b0;
+      fall_on_tick_q     <= 1'b0;
+      low_ticks_q        <= '0;
+      tick_prev_q        <= 1'b0;
+      short_pulse_q      <= 1'b0;
     end else begin
+      if (edge_load || start_detect) begin
+        held_fall_q <= 1'b0;
+      end else if (fall && edge_lock_q && in_hunt) begin
+        held_fall_q <= 1'b1;
+      end
+      early_release_q <= edge_lock_q && tick_i && sync_i && high_ticks_q == HighTicksAtThird
+          && high_early_q;
+      if (edge_load) begin
+        early_edge_q <= early_release_q;
+      end
+      tick_prev_q <= tick_i;
+      if (fall) begin
+        fall_on_tick_q <= tick_i;
+        low_ticks_q    <= RunW'(tick_i);
+      end else if (!sync_i && tick_i && low_ticks_q != '1) begin
+        low_ticks_q <= low_ticks_q + 1'b1;
+      end
+      if (short_pulse_end) begin
+        short_pulse_q <= 1'b1;
+      end else if (tick_i) begin
+        short_pulse_q <= 1'b0;
+      end
       if (edge_load) begin
         edge_in_start_q <= in_start;
       end
@@ -134,6 +201,32 @@ module ot_uart_rx_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !sync_i && high_run_q == 2'd2);
   cp_rx_glitch_start_over :
   cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !sync_i && high_run_q == 2'd3);
+  // A frame starts with a later falling edge held off by the edge lock: its
+  // timestamp is the earlier edge. With that edge stale, the frame is
+  // dropped although the held edge came after the time base restarted.
+  cp_rx_start_edge_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && held_fall_q);
+  cp_rx_start_edge_stale :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && held_fall_q
+                  && edge_stale_q);
+  // A frame starts on the falling edge of the clock after the third tick
+  // sample of a high run that began before its first: the lock released on
+  // that tick through high_early.
+  cp_rx_start_edge_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && early_edge_q);
+  // The longest low pulse under two ticks on an idle line ends with the
+  // receiver still in HUNT, and in a high data bit right before its sample
+  // tick, which still reads 1.
+  if (1) begin : g_t3_idle
+    cp_rx_t3_pulse :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) short_pulse_end && in_hunt && line_i
+                    && cfg_i.enable);
+  end
+  if (1) begin : g_t3_bit
+    cp_rx_t3_pulse :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) short_pulse_q && in_data && tick_i
+                    && tcnt_q == '1 && samp_val);
+  end
   cp_rx_parity_err :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && frame_d.parity_err);
   if (1) begin : g_first_stop
@@ -212,6 +305,20 @@ module ot_uart_rx_cover
   cp_capt_disarm :
   cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && in_stop2 && hit_q && capt_q
                   && !capture_i);
+  // At 8x a data sample whose vote ends in a bare run on its own tick is
+  // settled by the next clock sample: the bit changes, or keeps its value.
+  if (1) begin : g_late_changed
+    cp_rx_late_fix_data :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) late_data && data_late != data_q);
+  end
+  if (1) begin : g_late_kept
+    cp_rx_late_fix_data :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) late_data && data_late == data_q);
+  end
+  // A re-qualification left to the next clock sample, which is high: a false
+  // start one cycle after the tick.
+  cp_rx_late_false_start :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) late_false_start);
   if (1) begin : g_in_frame
     cp_reset_in_operation :
     cover property (@(negedge rst_ni) $time > 0 && in_frame);
@@ -228,6 +335,7 @@ bind ot_uart_rx ot_uart_rx_cover #(
     .in_break_wait(state_q == RX_BREAK_WAIT),
     .in_line_wait (state_q == RX_LINE_WAIT),
     .in_hunt      (state_q == RX_HUNT),
+    .in_data      (state_q == RX_DATA),
     .in_stop1     (state_q == RX_STOP1),
     .in_stop2     (state_q == RX_STOP2)
 );

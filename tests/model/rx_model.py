@@ -16,9 +16,14 @@ from model.trig_model import clamp_ch_cfg
 HUNT, START, DATA, PARITY, STOP1, STOP2, BREAK_WAIT, LINE_WAIT = range(8)
 STATE_NAMES = ("HUNT", "START", "DATA", "PARITY", "STOP1", "STOP2", "BREAK_WAIT",
                "LINE_WAIT")
-# The edge register loads on every falling edge of the synchronized line, in
-# every receiver state (spec 4.4); the frame copies it on HUNT->START.
+# The edge register loads on a falling edge of the synchronized line while
+# edge_lock is clear, in every receiver state (spec 4.4); the frame copies it
+# on HUNT->START.
 EDGE_LOAD_STATES = tuple(range(8))
+# high_ticks saturates here: a high run over three tick samples, which with
+# one clock sample more (after the third, or before the first: high_early)
+# releases edge_lock (spec 4.4).
+HIGH_TICKS_MAX = 3
 # ts_clear_i is high in the arm cycle and the TsSyncLatency cycles after it.
 TS_CLEAR_CYCLES = TS_SYNC_LATENCY + 1
 IDLE_TICKS_MAX = 4095
@@ -163,26 +168,93 @@ def tick_cycles(inc_schedule, end_cycle, acc_w=ACC_W):
     return ticks
 
 
+class GlitchFilter:
+    """ot_glitch_filter's flops (spec 4.2): the count, the settled level
+    ``line_q``, ``prev`` (the input one cycle earlier), ``pre`` (``prev`` at
+    the last two ticks, ``pre[0]`` the newer) and ``flip_wait``."""
+
+    def __init__(self):
+        self.count, self.line_q, self.prev = FILTER_MAX, 1, 1
+        self.pre = [1, 1]
+        self.flip_wait = 0
+
+    def output(self, sync):
+        """line in a cycle whose input is ``sync``, before that cycle's update."""
+        return sync if self.flip_wait else self.line_q
+
+    def step(self, sync, tick, prev=None):
+        """One cycle: ``sync`` the input in it, ``tick`` the tick in it,
+        ``prev`` the input one cycle earlier (None: the one given to the last
+        step, for a caller that steps every cycle)."""
+        if prev is None:
+            prev = self.prev
+        if self.flip_wait:
+            # the flip of the last tick waits for this clock sample
+            if sync != self.line_q:
+                self.line_q = sync
+                self.count = FILTER_MAX if sync else 0
+            self.flip_wait = 0
+        if tick:
+            target = 1 - self.line_q
+            count = min(self.count + 1, FILTER_MAX) if sync else max(self.count - 1, 0)
+            flip = count == (FILTER_MAX if target else 0)
+            if flip and self.pre[1] == target:
+                self.line_q, self.count = target, count
+            elif flip:
+                self.count = FILTER_MAX - 1 if target else 1
+                self.flip_wait = 1
+            else:
+                self.count = count
+            self.pre = [prev, self.pre[0]]
+        self.prev = sync
+
+
+def vote_os8(hist, phist, sync):
+    """The 8x sample value (spec 4.3) as (bv, newest). ``v`` is the majority
+    of the five votes ``s = hist[3], hist[2], hist[1], hist[0], sync``
+    (oldest first); a bare run is exactly three votes of ``v``,
+    consecutive, with the clock sample before the first of them
+    (``phist``) not ``v``. A bare run at s[0..2] or s[1..3] gives ``!v``;
+    one at s[2..4] (the newest run) gives ``v`` now and ``newest``: the
+    next cycle's sync decides it. ``hist[0]`` and ``phist[0]`` are the
+    newest."""
+    votes = [hist[3], hist[2], hist[1], hist[0], sync]
+    before = [phist[3], phist[2], phist[1]]
+    value = int(sum(votes) >= 3)
+    places = [index for index, vote in enumerate(votes) if vote == value]
+    bare = len(places) == 3 and places[2] - places[0] == 2 and before[places[0]] != value
+    if bare and places[0] < 2:
+        return value ^ 1, False
+    return value, bare
+
+
 def glitch_filter_run(ticks, line_transitions, end_cycle=None):
     """ot_glitch_filter: transitions of line_o for given tick cycles and line_i.
 
     line_transitions: (cycle, level) of line_i as seen in that cycle. The
-    output changes in the cycle after the tick that saturates the counter."""
+    output changes in the cycle after a tick that completes a flip, or in the
+    cycle after the tick through ``flip_wait`` (line_o = line_i there)."""
     line_in = Levels(line_transitions)
-    count, line = FILTER_MAX, 1
+    filt = GlitchFilter()
     out = []
-    for tick in ticks:
-        if end_cycle is not None and tick >= end_cycle:
+    tick_list = sorted(ticks)
+    index, cycle = 0, -1
+    while True:
+        following = tick_list[index] if index < len(tick_list) else NEVER
+        if filt.flip_wait:
+            following = min(following, cycle + 1)
+        if following == NEVER or (end_cycle is not None and following >= end_cycle):
             break
-        if line_in.at(tick):
-            count = min(count + 1, FILTER_MAX)
-        else:
-            count = max(count - 1, 0)
-        new_line = 1 if count == FILTER_MAX else 0 if count == 0 else line
-        if new_line != line:
-            line = new_line
-            out.append((tick + 1, line))
-    return out
+        cycle = following
+        tick = index < len(tick_list) and tick_list[index] == cycle
+        if tick:
+            index += 1
+        sync = line_in.at(cycle)
+        out.append((cycle, filt.output(sync)))
+        filt.step(sync, tick, line_in.at(cycle - 1))
+        if not filt.flip_wait:
+            out.append((cycle + 1, filt.line_q))
+    return normalize(out)
 
 
 @dataclass
@@ -228,6 +300,13 @@ class _RxEngine:
         self.frames = []
         self.dropped = []           # frames dropped across an arm, in line order
         self.false_starts = []
+        # (HUNT->START cycle, lead): the 8x start estimate (spec 4.3), 0 at 16x
+        self.starts = []
+        # 8x samples settled by the next clock sample (spec 4.3): (cycle of
+        # that sample, "data", bit index, value at the tick, settled value),
+        # (cycle, "parity", value at the tick, settled value) or (cycle,
+        # "start", that sample)
+        self.late_fixes = []
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
         self.adopt_changed = []     # per adoption: the settings changed
@@ -259,14 +338,25 @@ class _RxEngine:
 
         state, tcnt, bit_index = HUNT, 0, 0
         data, parity_bit = 0, 0
-        filt_count, filt_line = FILTER_MAX, 1
+        filt = GlitchFilter()
         idle_ticks, edge_reg = 0, 0
-        hist, age = [1, 1, 1, 1], 4     # 8x vote: hist[0] newest tick sample
+        # 8x vote: hist[0] the newest tick sample, phist[k] the clock sample
+        # before hist[k]; age counts ticks from the first low tick sample at
+        # or after the start edge the edge register takes (edge_new: it
+        # loaded and no tick has taken it yet)
+        hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], 4, False
+        # A newest run decided by the next cycle's sync (spec 4.3): None,
+        # ("data", bit), ("parity",) or ("start",).
+        late_fix = None
         # Spec 4.4: the edge register's value is stale once a ts_clear cycle
         # came in or after the cycle that loaded it; a frame is stale once it
         # started on a stale value or a ts_clear cycle came while it runs. A
         # stale frame raises nothing more from that cycle on.
         edge_cycle, edge_stale = -1, -1     # edge_stale: the clear that staled it
+        # Spec 4.4: tick samples of the present high run of sync, whether that
+        # run began on a clock before its first tick sample, and the lock a
+        # load sets until the line has passed the filter high again.
+        high_ticks, high_early, edge_lock = HIGH_TICKS_MAX, 1, 0
         frame = None
         last_adopt = -1
         if cfg_schedule is not None:
@@ -295,15 +385,29 @@ class _RxEngine:
             else:
                 cur_cfg = active
             tick = cycle == next_tick
-            line_now = filt_line if line_levels is None else line_levels.at(cycle)
+            sync_now = sync_levels.at(cycle)
+            line_now = filt.output(sync_now) if line_levels is None else line_levels.at(cycle)
             # -- sample value (spec 4.3): the filtered line at 16x; at 8x the
-            # majority of this cycle's synchronized line and the four tick
+            # vote of this cycle's synchronized line and the four tick
             # samples before it
-            if self.os == 8:
-                sync_now = sync_levels.at(cycle)
-                bv = int(sync_now + sum(hist) >= 3)
-            else:
-                bv = line_now
+            bv, newest = vote_os8(hist, phist, sync_now) if self.os == 8 else (line_now, False)
+            # -- the newest run of the last sample tick, decided by this
+            # cycle's sync (spec 4.3, OVERSAMPLE 8)
+            late_false_start = False
+            if late_fix is not None:
+                if late_fix[0] == "data":
+                    self.late_fixes.append((cycle, "data", late_fix[1],
+                                            (data >> late_fix[1]) & 1, sync_now))
+                    data = (data & ~(1 << late_fix[1])) | (sync_now << late_fix[1])
+                    if frame is not None and bit_index >= cur_cfg.data_bits:
+                        frame.data = data
+                elif late_fix[0] == "parity":
+                    self.late_fixes.append((cycle, "parity", parity_bit, sync_now))
+                    parity_bit = sync_now
+                else:
+                    self.late_fixes.append((cycle, "start", sync_now))
+                    late_false_start = sync_now == 1
+                late_fix = None
             sync_fall = fall_index < len(sync_falls) and sync_falls[fall_index] == cycle
             if sync_fall:
                 fall_index += 1
@@ -321,9 +425,33 @@ class _RxEngine:
                     holds_start = adopting and not same
 
             new_state = state
-            # -- edge register (spec 4.4): every falling edge, in every state; a
-            # load in a ts_clear cycle is stale too
-            if sync_fall:
+            # -- edge register (spec 4.4): a falling edge while edge_lock is 0,
+            # in every state; a load in a ts_clear cycle is stale too. A load
+            # sets the lock; a cycle with sync high clears it when high_ticks
+            # is 3, or on a tick with high_ticks 2 and high_early (the third
+            # tick sample of a run that began on a clock before the first); a
+            # cycle with sync low clears high_ticks, a tick counts it up, and
+            # the run's first tick sample loads high_early with the clock
+            # sample before it.
+            edge_load = sync_fall and not edge_lock
+            run_passed = sync_now == 1 and (
+                high_ticks == HIGH_TICKS_MAX
+                or (tick and high_ticks == HIGH_TICKS_MAX - 1 and high_early))
+            if edge_load:
+                new_lock = 1
+            elif run_passed:
+                new_lock = 0
+            else:
+                new_lock = edge_lock
+            if sync_now == 0:
+                new_high = 0
+            elif tick:
+                new_high = min(high_ticks + 1, HIGH_TICKS_MAX)
+            else:
+                new_high = high_ticks
+            if tick and sync_now == 1 and high_ticks == 0:
+                high_early = sync_levels.at(cycle - 1)
+            if edge_load:
                 new_edge = self.ts_of(cycle) % (1 << TS_W)
                 new_edge_cycle, new_edge_stale = cycle, cycle if clear else -1
             else:
@@ -335,7 +463,13 @@ class _RxEngine:
                 frame.dropped, frame.drop_cycle = 1, cycle
             # -- receiver (spec 4.3)
             nbits = cur_cfg.data_bits
-            if state == HUNT:
+            if late_false_start:
+                # the start's newest run ended on its tick: a false start here
+                self.false_starts.append(cycle)
+                idle_ticks = 0
+                frame = None
+                new_state = HUNT
+            elif state == HUNT:
                 if tick and line_now == 1:
                     idle_ticks = min(idle_ticks + 1, IDLE_TICKS_MAX)
                 tcnt = 0
@@ -353,10 +487,12 @@ class _RxEngine:
                     idle_ticks = 0
                     data = 0
                     new_state = START
+                    lead = min(age, 4) - 2 if self.os == 8 else 0
+                    self.starts.append((cycle, lead))
                     if self.os == 8:
-                        # samples placed for the raw start edge (spec 4.3)
-                        assert age >= 2, f"cycle {cycle}: age {age} in a HUNT->START cycle"
-                        tcnt = min(age, 4) - 2
+                        # samples placed for the raw start edge (spec 4.3);
+                        # a negative lead wraps the count
+                        tcnt = lead % self.os
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -367,7 +503,10 @@ class _RxEngine:
             elif tick:
                 if state == START:
                     if tcnt == self.half - 1:
-                        if bv == 0:
+                        if newest:
+                            new_state, tcnt, bit_index = DATA, 0, 0
+                            late_fix = ("start",)
+                        elif bv == 0:
                             new_state, tcnt, bit_index = DATA, 0, 0
                         else:
                             self.false_starts.append(cycle)
@@ -375,7 +514,7 @@ class _RxEngine:
                             frame = None
                             new_state = HUNT
                     else:
-                        tcnt += 1
+                        tcnt = (tcnt + 1) % self.os
                 elif tcnt != self.os - 1:
                     if state == BREAK_WAIT and line_now == 0:
                         tcnt = 0
@@ -383,6 +522,8 @@ class _RxEngine:
                         tcnt += 1
                 elif state == DATA:
                     data |= bv << bit_index
+                    if newest:
+                        late_fix = ("data", bit_index)
                     tcnt = 0
                     bit_index += 1
                     if bit_index == nbits:
@@ -395,6 +536,8 @@ class _RxEngine:
                         new_state = STOP1 if cur_cfg.parity == PAR_NONE else PARITY
                 elif state == PARITY:
                     parity_bit = bv
+                    if newest:
+                        late_fix = ("parity",)
                     tcnt = 0
                     new_state = STOP1
                 elif state == STOP1:
@@ -438,23 +581,31 @@ class _RxEngine:
                         new_state = HUNT
                     tcnt = 0
             edge_reg, edge_cycle, edge_stale = new_edge, new_edge_cycle, new_edge_stale
+            # The cycle after high_ticks reaches 3 under a lock decides the
+            # release: it must be looked at.
+            lock_due = bool(new_lock) and new_high == HIGH_TICKS_MAX and high_ticks != new_high
+            high_ticks, edge_lock = new_high, new_lock
             # -- 8x vote registers: every tick, in every state
-            if self.os == 8 and tick:
-                age = 0 if sync_now == 0 and hist[:3] == [1, 1, 1] else min(age + 1, 4)
-                hist = [sync_now] + hist[:3]
+            if self.os == 8:
+                raw_edge = sync_now == 0 and (edge_load or edge_new)
+                if tick:
+                    age = 0 if raw_edge else min(age + 1, 4)
+                    hist = [sync_now] + hist[:3]
+                    phist = [sync_levels.at(cycle - 1)] + phist[:3]
+                if tick and raw_edge:
+                    edge_new = False
+                elif edge_load:
+                    edge_new = True
 
-            # -- glitch filter (spec 4.2), channel only
+            # -- glitch filter (spec 4.2), channel only: a tick or a
+            # flip_wait cycle steps it; the cycle after either is looked at
             line_changed = False
-            if line_levels is None and tick:
-                if sync_levels.at(cycle):
-                    filt_count = min(filt_count + 1, FILTER_MAX)
-                else:
-                    filt_count = max(filt_count - 1, 0)
-                new_line = 1 if filt_count == FILTER_MAX else 0 if filt_count == 0 else filt_line
-                if new_line != filt_line:
-                    filt_line = new_line
-                    line_changed = True
-                    self.line_changes.append((cycle + 1, filt_line))
+            if line_levels is None and (tick or filt.flip_wait):
+                filt.step(sync_now, tick, sync_levels.at(cycle - 1))
+                line_next = filt.output(sync_levels.at(cycle + 1))
+                line_changed = line_next != line_now or bool(filt.flip_wait)
+                if line_next != line_now:
+                    self.line_changes.append((cycle + 1, line_next))
 
             # -- next tick, from the increment used so far
             if tick:
@@ -482,6 +633,7 @@ class _RxEngine:
             if new_state != state:
                 self.state_changes.append((cycle + 1, new_state))
             changed = new_state != state or line_changed or cfg_changed or holds_start
+            changed = changed or lock_due or late_fix is not None
             state = new_state
 
             # -- the next cycle in which anything can happen
@@ -587,6 +739,8 @@ class RxModel:
         self.adopt_changed = self.engine.adopt_changed
         self.dropped = self.engine.dropped
         self.false_starts = self.engine.false_starts
+        self.starts = self.engine.starts
+        self.late_fixes = self.engine.late_fixes
         self.line_changes = self.engine.line_changes
         return frames
 
@@ -620,6 +774,8 @@ class UartRxModel:
                                  ts_clear=self.ts_clear, adopt_at=adopt_cycles,
                                  capture_at=capture_at)
         self.false_starts = self.engine.false_starts
+        self.starts = self.engine.starts
+        self.late_fixes = self.engine.late_fixes
         self.dropped = self.engine.dropped
         return frames
 
@@ -662,9 +818,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     only to check the event-stepped model on short streams. ``trace``, if a
     dict, receives the receiver state of every cycle and the cycles in which
     LINE_WAIT loaded the edge register or held off a pending adoption, the
-    edge-load cycles, the edge loads made in START, the false starts, and
-    the frame register: frame_valid per cycle and the (cycle, frame) taken
-    and discarded. ts_clear: every cycle with ts_clear_i high; ready(c):
+    edge-load cycles, the edge loads made in START, the false starts, the
+    cycles in which edge_lock released through high_early, and the frame
+    register: frame_valid per cycle and the (cycle, frame) taken and
+    discarded. ts_clear: every cycle with ts_clear_i high; ready(c):
     frame_ready_i in cycle c. Returns the completed frames, the adoptions
     and the dropped frames."""
     from model.ot_types import ChCfg
@@ -674,17 +831,31 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     half = oversample // 2
     # estale: the edge register's value predates a clear; fstale: the frame in
     # flight is dropped; dd: the data_done flop (the cycle after the last bit).
-    regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, hist=(1, 1, 1, 1),
-                age=4,
+    # The filter: cnt, line (line_q), fw (flip_wait), pre (pre[0], pre[1]);
+    # its prev is sync_prev. The 8x vote: hist, phist, age.
+    regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
+                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=4, enew=0, fix=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
-                estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None)
+                estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
+                high=HIGH_TICKS_MAX, early=1, lock=0)
     clears = set(ts_clear)
     valid_trace, taken, discarded, start_loads, false_starts = [], [], [], [], []
+    # (HUNT->START cycle, lead), and the ticks that reset the 8x age
+    starts, age_resets = [], []
     active = ChCfg()
     last_adopt = -1
     frames, adopts, frame, dropped, edge_loads = [], [], None, [], []
     meta_level = 1
     states, line_wait_edges, line_wait_pending, line_wait_pulses = [], [], [], []
+    line_wait_held = []     # falling edges in LINE_WAIT that edge_lock kept out
+    # Releases of edge_lock on the third tick sample of a high run that began
+    # before its first (high_early); the high_ticks == 3 term would come a
+    # cycle later.
+    early_releases = []
+    # Per cycle: the tick and the synchronized line; and the ticks with a
+    # low sample right after three high ones that reset no age (no start
+    # edge loaded since the last reset: a high run the edge lock kept).
+    ticks_seen, sync_seen, kept_runs = [], [], []
     for cycle in range(end_cycle):
         # edge `cycle`: every flop takes its next value from cycle-1
         if cycle in meta_of:
@@ -693,12 +864,43 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         # rest (applied at the end of the previous iteration): shift the chain
         regs["sync_prev"], regs["sync"], regs["meta"] = regs["sync"], regs["meta"], meta_level
         cfg = active
-        tick, line = regs["tick"], regs["line"]
+        tick = regs["tick"]
+        line = regs["sync"] if regs["fw"] else regs["line"]
         # the sample value: the filtered line at 16x, the 8x vote of sync
         # and the four tick samples before it
-        bv = int(regs["sync"] + sum(regs["hist"]) >= 3) if oversample == 8 else line
+        newest = False
+        if oversample == 8:
+            hist, phist = regs["hist"], regs["phist"]
+            votes = (hist[3], hist[2], hist[1], hist[0], regs["sync"])
+            bv = int(sum(votes) >= 3)
+            carried = sum(1 for vote in votes if vote == bv)
+            for first in range(3):
+                if carried == 3 and votes[first:first + 3] == (bv,) * 3 \
+                        and (phist[3], phist[2], phist[1])[first] != bv:
+                    if first == 2:
+                        newest = True       # decided by the next cycle's sync
+                    else:
+                        bv ^= 1
+                    break
+        else:
+            bv = line
+        # The newest run of the last sample tick takes this cycle's sync,
+        # visible in this cycle already.
+        late_false_start = False
+        if regs["fix"] is not None:
+            if regs["fix"][0] == "data":
+                bit = regs["fix"][1]
+                regs["data"] = (regs["data"] & ~(1 << bit)) | (regs["sync"] << bit)
+                if frame is not None and bit == active.data_bits - 1:
+                    frame.data = regs["data"]
+            elif regs["fix"][0] == "parity":
+                regs["par"] = regs["sync"]
+            else:
+                late_false_start = regs["sync"] == 1
         state = regs["state"]
         states.append(state)
+        ticks_seen.append(tick)
+        sync_seen.append(regs["sync"])
         # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
         # at an idle point, or one whose clamped settings equal the active ones.
         pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
@@ -711,6 +913,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         gate = regs["fstale"] or clear
         nxt = dict(regs)
         nxt["fstale"] = int(gate)
+        nxt["fix"] = None
         nxt["dd"] = 0
         # Frame register (spec 4.5, 4.4): a completion loads it; else a
         # handshake or a ts_clear cycle empties it.
@@ -724,19 +927,62 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["fv"], nxt["freg"] = 0, None
         if regs["dd"] and not gate:
             frame.data_done_cycle = cycle
+        # 8x start estimate (spec 4.3): a tick resets the age on the first low
+        # tick sample at or after the start edge the edge register takes
+        # (loaded in this cycle, or loaded before with enew still set).
+        load_now = regs["sync"] == 0 and regs["sync_prev"] == 1 and not regs["lock"]
+        raw_edge = regs["sync"] == 0 and (load_now or regs["enew"])
+        if tick and oversample == 8 and not raw_edge and regs["sync"] == 0 \
+                and regs["hist"][:3] == (1, 1, 1):
+            kept_runs.append(cycle)
+        if tick and raw_edge:
+            nxt["enew"] = 0
+            age_resets.append(cycle)
+        elif load_now:
+            nxt["enew"] = 1
         total = regs["acc"] + cfg.baud_inc
         nxt["acc"] = total % (1 << acc_w)
         nxt["tick"] = total >> acc_w
+        cnt, line_q = regs["cnt"], regs["line"]
+        if regs["fw"]:
+            nxt["fw"] = 0
+            if regs["sync"] != line_q:
+                line_q = regs["sync"]
+                cnt = 3 if line_q else 0
         if tick:
-            cnt = min(regs["cnt"] + 1, 3) if regs["sync"] else max(regs["cnt"] - 1, 0)
-            nxt["cnt"] = cnt
-            nxt["line"] = 1 if cnt == 3 else 0 if cnt == 0 else line
+            toward = 1 - line_q
+            cnt_next = min(cnt + 1, 3) if regs["sync"] else max(cnt - 1, 0)
+            if cnt_next == 3 * toward and regs["pre"][1] == toward:
+                line_q, cnt = toward, cnt_next
+            elif cnt_next == 3 * toward:
+                cnt = 2 if toward else 1
+                nxt["fw"] = 1
+            else:
+                cnt = cnt_next
+            nxt["pre"] = (regs["sync_prev"], regs["pre"][0])
             if oversample == 8:
                 hist = regs["hist"]
-                nxt["age"] = 0 if regs["sync"] == 0 and hist[:3] == (1, 1, 1) \
-                    else min(regs["age"] + 1, 4)
+                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 4)
                 nxt["hist"] = (regs["sync"],) + hist[:3]
-        if regs["sync"] == 0 and regs["sync_prev"] == 1:
+                nxt["phist"] = (regs["sync_prev"],) + regs["phist"][:3]
+        nxt["cnt"], nxt["line"] = cnt, line_q
+        # Start edge (spec 4.4): high counts tick samples of the high run of
+        # sync, early tells that run began before its first tick sample, lock
+        # holds off loads from a load until that run passes.
+        if not regs["sync"]:
+            nxt["high"] = 0
+        elif tick:
+            nxt["high"] = min(regs["high"] + 1, HIGH_TICKS_MAX)
+        if tick and regs["sync"] and regs["high"] == 0:
+            nxt["early"] = regs["sync_prev"]
+        if regs["sync"] and regs["high"] == HIGH_TICKS_MAX:
+            nxt["lock"] = 0
+        elif regs["sync"] and tick and regs["high"] == HIGH_TICKS_MAX - 1 and regs["early"]:
+            nxt["lock"] = 0
+            if regs["lock"]:
+                early_releases.append(cycle)
+        if regs["sync"] == 0 and regs["sync_prev"] == 1 and not regs["lock"]:
+            nxt["lock"] = 1
             nxt["edge"] = ts_of(cycle) % (1 << TS_W)
             nxt["estale"] = int(clear)
             nxt["ecyc"] = cycle
@@ -747,9 +993,15 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 line_wait_edges.append(cycle)
         else:
             nxt["estale"] = int(regs["estale"] or clear)
+            if regs["sync"] == 0 and regs["sync_prev"] == 1 and state == LINE_WAIT:
+                line_wait_held.append(cycle)
         if state == LINE_WAIT and regs["sync"] == 1 and regs["sync_prev"] == 0:
             line_wait_pulses.append(cycle)
-        if state == HUNT:
+        if late_false_start:
+            # the start's newest run ended on its tick: a false start here
+            nxt.update(state=HUNT, idle=0)
+            false_starts.append(cycle)
+        elif state == HUNT:
             nxt["tcnt"] = 0
             if tick and line:
                 nxt["idle"] = min(regs["idle"] + 1, IDLE_TICKS_MAX)
@@ -761,7 +1013,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 frame.gap = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
                 nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
                 if oversample == 8:
-                    nxt["tcnt"] = min(regs["age"], 4) - 2
+                    nxt["tcnt"] = (min(regs["age"], 4) - 2) % oversample
+                    starts.append((cycle, min(regs["age"], 4) - 2))
+                else:
+                    starts.append((cycle, 0))
         elif state == LINE_WAIT:
             nxt["tcnt"] = 0
             if line:
@@ -770,13 +1025,15 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             tcnt = regs["tcnt"]
             if state == START:
                 if tcnt == half - 1:
-                    if not bv:
+                    if newest:
+                        nxt.update(state=DATA, tcnt=0, bit=0, fix=("start",))
+                    elif not bv:
                         nxt.update(state=DATA, tcnt=0, bit=0)
                     else:
                         nxt.update(state=HUNT, idle=0)
                         false_starts.append(cycle)
                 else:
-                    nxt["tcnt"] = tcnt + 1
+                    nxt["tcnt"] = (tcnt + 1) % oversample
             elif state == BREAK_WAIT:
                 if not line:
                     nxt["tcnt"] = 0
@@ -788,6 +1045,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 nxt["tcnt"] = tcnt + 1
             elif state == DATA:
                 nxt["data"] = regs["data"] | (bv << regs["bit"])
+                if newest:
+                    nxt["fix"] = ("data", regs["bit"])
                 nxt["bit"] = regs["bit"] + 1
                 nxt["tcnt"] = 0
                 if regs["bit"] + 1 == cfg.data_bits:
@@ -796,6 +1055,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     nxt["state"] = STOP1 if cfg.parity == PAR_NONE else PARITY
             elif state == PARITY:
                 nxt.update(par=bv, tcnt=0, state=STOP1)
+                if newest:
+                    nxt["fix"] = ("parity",)
             elif state == STOP1:
                 _RxEngine._classify(frame, cfg, regs["data"], regs["par"], bv)
                 if not gate:
@@ -841,14 +1102,21 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             last_adopt = cycle
             adopts.append(cycle)
         # keep the synchronizer values of this cycle; the rest advance
-        for key in ("acc", "tick", "cnt", "line", "hist", "age", "state", "tcnt", "bit", "data",
+        for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "age", "enew",
+                    "fix",
+                    "state",
+                    "tcnt", "bit", "data",
                     "par",
-                    "idle", "edge", "estale", "fstale", "dd", "ecyc", "fv", "freg"):
+                    "idle", "edge", "estale", "fstale", "dd", "ecyc", "fv", "freg",
+                    "high", "early", "lock"):
             regs[key] = nxt[key]
     if trace is not None:
         trace.update(states=states, line_wait_edges=line_wait_edges,
+                     line_wait_held=line_wait_held, early_releases=early_releases,
                      line_wait_pending=line_wait_pending, line_wait_pulses=line_wait_pulses,
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
+                     starts=starts, age_resets=age_resets, ticks=ticks_seen, sync=sync_seen,
+                     kept_runs=kept_runs,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
@@ -882,6 +1150,8 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
         assert mine == ref, (trial, label, mine, ref)
     trace["register"] = register
     assert model.adopt_cycles == adopts, (trial, model.adopt_cycles, adopts)
+    assert model.engine.starts == trace["starts"], (trial, "starts or leads differ",
+                                                    model.engine.starts, trace["starts"])
     for label, mine_list, ref_list in (("frames", got, want),
                                        ("dropped", model.dropped, want_dropped)):
         assert len(mine_list) == len(ref_list), (trial, label, len(mine_list), len(ref_list))
@@ -946,8 +1216,10 @@ def _resync_stream(rng, cfg, oversample, end):
 def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
     """Counts, from the per-clock trace, what the resynchronization streams
     exercised: LINE_WAIT entered from each stop bit, held for more than a
-    bit time, a filtered-out pulse inside it, an edge loaded in it, an
-    adoption held off by it, and a good frame right after it."""
+    bit time, a filtered-out pulse inside it, a falling edge in it that
+    edge_lock keeps out of the edge register (an edge loaded in it is
+    counted too), an adoption held off by it, and a good frame right after
+    it."""
     states = trace["states"]
     runs, start = [], None
     for cycle, state in enumerate(states):
@@ -965,7 +1237,210 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
         if following and following[0].good:
             cover["good_frame_after"] += 1
     cover["edge_loaded"] += len(trace["line_wait_edges"])
+    cover["edge_held"] += len(trace["line_wait_held"])
     cover["adopted_in_line_wait"] += bool(trace["line_wait_pending"])
+
+
+# High runs of exactly three tick samples between a load and a falling edge
+# (spec 4.4): from the clock before the first tick sample through the third
+# one's clock (edge_lock releases on the third tick through high_early), from
+# the first one's clock through the third one's (no release), and from the
+# first one's clock through the clock after the third (release then).
+START_EDGE_SHAPES = ("early", "on_tick", "late")
+
+
+def _start_edge_trial(rng):
+    """A stream aimed at the start-edge lock, ticks two to six clocks apart:
+    groups of a low pulse that the filter passes (often a false start), a
+    high run of three tick samples shaped as in START_EDGE_SHAPES, and a
+    frame whose start edge ends that run. Returns (oversample, pending
+    copies, rx_i transitions, end cycle, [(shape, cycle in which sync_i
+    falls at the run's end)])."""
+    from model.ot_types import ChCfg
+    oversample = rng.choice([8, 16])
+    cfg = ChCfg(enable=1, data_bits=rng.randint(5, 9), parity=rng.randint(0, 2),
+                two_stop=rng.randint(0, 1), trig_framing_en=1,
+                baud_inc=rng.choice([1 << 23, 6_000_001, 3_000_000]))
+    adopt = rng.randint(0, 5)
+    pend = [(adopt, cfg)]
+    groups = rng.randint(2, 3)
+    frame_bits = 1 + cfg.data_bits + (cfg.parity != PAR_NONE) + 1 + cfg.two_stop
+    tick_count = (groups * (frame_bits + 8) + 4) * oversample
+    period = (1 << ACC_W) / cfg.baud_inc
+    # The copy is adopted in its own cycle (HUNT is an idle point), its
+    # increment taken from the next cycle on (spec 2.3).
+    ticks = tick_cycles([(adopt + 1, cfg.baud_inc)], int((tick_count + 8) * period) + adopt + 8)
+    # sync_i is rx_i one cycle later: a level of sync_i from cycle c is an
+    # rx_i transition at c - 1.
+    transitions, runs = [], []
+    level, pos = 1, 2 * oversample
+
+    def move(new_level, cycle):
+        nonlocal level
+        if new_level != level:
+            transitions.append((cycle - 1, new_level))
+            level = new_level
+
+    def hold(new_level, count):
+        """sync_i at new_level for the next count tick samples."""
+        nonlocal pos
+        move(new_level, rng.randint(ticks[pos - 1] + 1, ticks[pos]))
+        pos += count
+
+    for _ in range(groups):
+        hold(0, rng.randint(2, 8) if oversample == 16 else rng.randint(2, 5))
+        shape = rng.choice(START_EDGE_SHAPES)
+        first = ticks[pos]
+        if shape == "early":
+            move(1, rng.randint(ticks[pos - 1] + 1, first - 1))
+        else:
+            move(1, first)
+        fall = ticks[pos + 2] + (2 if shape == "late" else 1)
+        move(0, fall)
+        runs.append((shape, fall))
+        pos += 3 + oversample
+        for _ in range(frame_bits - 2):
+            hold(rng.getrandbits(1), oversample)
+        hold(1, oversample * (1 + cfg.two_stop) + rng.randint(0, 3 * oversample))
+    end = ticks[pos] + 4 * int(period * oversample)
+    return oversample, pend, transitions, end, runs
+
+
+def _lead_oracle(trace):
+    """Spec 4.3's start estimate read directly from a per-clock trace: the
+    age resets on the first low tick sample at or after each start edge the
+    edge register takes (spec 4.4), so the lead of a HUNT->START cycle S is
+    min(ticks after the last such reset before S, and before S, 4) - 2 (the
+    reset value 4 when none came). Returns [(S, lead)]."""
+    from bisect import bisect_left
+    ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+    resets = set()
+    for load in trace["edge_loads"]:
+        index = bisect_left(ticks, load)
+        while index < len(ticks) and trace["sync"][ticks[index]]:
+            index += 1
+        if index < len(ticks):
+            resets.add(ticks[index])
+    resets = sorted(resets)
+    out = []
+    for start, _ in trace["starts"]:
+        index = bisect_left(resets, start) - 1
+        if index < 0:
+            age = 4
+        else:
+            age = bisect_left(ticks, start) - bisect_left(ticks, resets[index]) - 1
+        out.append((start, min(age, 4) - 2))
+    return out
+
+
+# Start-bit shapes of the start-estimate streams (spec 4.3, 4.4): a high run
+# of exactly three tick samples from the first one's clock to the third's
+# (the longest pulse under two ticks where the tick spacing allows it; the
+# filter rejects it) starting on the k-th low tick sample of the start bit,
+# a high pulse of up to ceil(2P) clock samples anywhere in the start bit, a
+# low pulse of up to ceil(2P) clock samples (or of exactly three tick
+# samples) ending one or two tick samples before the start edge, a start
+# edge on the clock of a tick sample with the line high for
+# the one clock after the third low tick sample (the filter's flip abandoned,
+# then completed on the fourth: lead 1), or none.
+START_BIT_SHAPES = ("rejected_high", "short_high", "low_before", "abandoned", "none")
+
+
+def _start_estimate_trial(rng):
+    """8x 8N1 frames at nominal timing, ticks two to six clocks apart, each
+    with one pulse under two ticks in or just before its start bit shaped
+    as in START_BIT_SHAPES. Returns (pending copies, rx_i transitions, end
+    cycle, [(shape, k, data)] per frame)."""
+    from model.ot_types import ChCfg
+    oversample = 8
+    cfg = ChCfg(enable=1, data_bits=8, idle_gap=1,
+                baud_inc=rng.choice([1 << 23, 6_000_001, 4_000_000, 3_000_000]))
+    adopt = rng.randint(0, 5)
+    pend = [(adopt, cfg)]
+    count = rng.randint(3, 6)
+    period = (1 << ACC_W) / cfg.baud_inc
+    ticks = tick_cycles([(adopt + 1, cfg.baud_inc)],
+                        int((count * 16 + 24) * oversample * period) + adopt + 8)
+    levels = []                 # (cycle, level) of sync_i
+    plan = []
+    # clock samples of the longest pulse shorter than two ticks (spec 4.2)
+    longest = -(-2 * (1 << ACC_W) // cfg.baud_inc)
+    pos = 3 * oversample
+    for _ in range(count):
+        shape = rng.choice(START_BIT_SHAPES)
+        k = rng.randint(0, 5) if shape == "rejected_high" else -1
+        data = rng.getrandbits(8)
+        # every bit edge the same number of clocks before its first tick sample
+        lag = rng.randint(0, max(0, int(period) - 2))
+        if shape == "rejected_high" and k == 0:
+            lag = max(lag, 1)           # the line low on a clock before the pulse
+        elif shape == "abandoned":
+            lag = 0
+
+        def edge(index):
+            return max(ticks[index] - lag, ticks[index - 1] + 1)
+
+        if shape == "low_before":
+            # one or two high tick samples between the pulse and the edge
+            first = pos - rng.randint(1, 2)
+            if rng.random() < 0.4:
+                low_from, low_to = ticks[first - 3], ticks[first - 1]
+            else:
+                low_to = rng.randint(ticks[first - 1], ticks[first] - 1)
+                low_from = low_to + 1 - rng.randint(1, longest)
+            levels += [(low_from, 0), (low_to + 1, 1)]
+        levels.append((edge(pos), 0))
+        if shape == "rejected_high":
+            levels += [(ticks[pos + k], 1), (ticks[pos + k + 2] + 1, 0)]
+        elif shape == "abandoned":
+            levels += [(ticks[pos + 2] + 1, 1), (ticks[pos + 2] + 2, 0)]
+        elif shape == "short_high":
+            high_from = rng.randint(ticks[pos] + 1, ticks[pos + 5])
+            levels += [(high_from, 1),
+                       (min(high_from + rng.randint(1, longest), ticks[pos + 7]), 0)]
+        for bit in range(1, 10):
+            level = (data >> (bit - 1)) & 1 if bit < 9 else 1
+            levels.append((edge(pos + oversample * bit), level))
+        plan.append((shape, k, data))
+        pos += oversample * (10 + rng.randint(2, 4))
+    end = ticks[pos]
+    transitions = [(cycle - 1, level) for cycle, level in levels]
+    return pend, transitions, end, plan
+
+
+def _start_estimate_check(count=120):
+    """Start-estimate streams (_start_estimate_trial): event model against
+    the per-clock simulation, both against _lead_oracle on every start, and
+    every frame as sent (one pulse under two ticks each, target 3). Must
+    exercise every shape, the rejected high run on every low tick sample of
+    the start bit up to the sixth, every lead from 0 to 2, and low samples
+    after three high ones that reset no age. Returns the counts."""
+    import random
+    from collections import Counter
+    rng = random.Random("rx-model-self-check-start-estimate")
+    cover = Counter()
+    for trial in range(count):
+        pend, transitions, end, plan = _start_estimate_trial(rng)
+        model = RxModel(8)
+        for item in pend:
+            model.set_cfg(*item)
+        trace, frames = _compare(f"start estimate {trial}", model, pend, transitions, end, 8,
+                                 lambda c: 5 + 3 * c)
+        assert model.starts == _lead_oracle(trace), (trial, model.starts, _lead_oracle(trace))
+        got = [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
+        assert got == [(data, 0, 0, 0) for _, _, data in plan], (trial, plan, got)
+        assert not model.false_starts, (trial, model.false_starts)
+        for shape, k, _ in plan:
+            cover[shape if k < 0 else f"{shape}_{k}"] += 1
+        for _, lead in model.starts:
+            cover[f"lead_{lead}"] += 1
+        cover["kept_runs"] += len(trace["kept_runs"])
+    wanted = ["short_high", "low_before", "abandoned", "none", "lead_0", "lead_1", "lead_2",
+              "kept_runs"] + [
+        f"rejected_high_{k}" for k in range(6)]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"start-estimate cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
 
 
 def _random_trial(rng):
@@ -1195,10 +1670,12 @@ def _clear_check(count=300):
     return count
 
 
-def _self_check(count=300, resync_count=200):
+def _self_check(count=300, resync_count=200, start_edge_count=60):
     """Event model against the per-clock simulation on random short streams,
     then on streams aimed at LINE_WAIT (framing errors with long low stop
-    bits); the second set must exercise every LINE_WAIT path."""
+    bits), then on streams aimed at the start-edge lock (high runs of three
+    tick samples after a false start); the second set must exercise every
+    LINE_WAIT path, the third every release case of the lock."""
     import random
     from collections import Counter
     from model.ot_types import ChCfg, baud_inc_for
@@ -1242,13 +1719,57 @@ def _self_check(count=300, resync_count=200):
         trace, frames = _compare(f"line-wait {trial}", model, pend, transitions, end,
                                  oversample, lambda c: 7 + 5 * c)
         _line_wait_cover(trace, frames, oversample, int(oversample * tick), cover)
-    wanted = ("from_STOP1", "from_STOP2", "held_over_a_bit", "pulse_filtered", "edge_loaded",
+    wanted = ("from_STOP1", "from_STOP2", "held_over_a_bit", "pulse_filtered", "edge_held",
               "adopted_in_line_wait", "good_frame_after")
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"LINE_WAIT paths not exercised: {missing} ({dict(cover)})"
     _self_check.line_wait_cover = dict(cover)
+    # Streams aimed at the start-edge lock: a frame takes the falling edge
+    # that ends a high run released through high_early, and the edge loaded
+    # before a run that no clock sample extends; with the random streams
+    # above, loads in the cycle after a high_early release.
+    edge_rng = random.Random("rx-model-self-check-start-edge")
+    edge_cover = Counter()
+    for trial in range(start_edge_count):
+        oversample, pend, transitions, end, runs = _start_edge_trial(edge_rng)
+        model = RxModel(oversample)
+        for item in pend:
+            model.set_cfg(*item)
+        trace, frames = _compare(f"start edge {trial}", model, pend, transitions, end,
+                                 oversample, lambda c: 11 + 3 * c)
+        releases = set(trace["early_releases"])
+        edge_cover["release_then_load"] += sum(c - 1 in releases for c in trace["edge_loads"])
+        for shape, fall in runs:
+            following = [f for f in frames if f.start_cycle > fall]
+            if not following:
+                continue
+            if following[0].edge_cycle == fall:
+                edge_cover[f"{shape}_taken_os{oversample}"] += 1
+                edge_cover["early_release_taken"] += fall - 1 in releases
+            elif following[0].edge_cycle < fall:
+                edge_cover[f"{shape}_held_os{oversample}"] += 1
+    wanted = ("early_taken_os8", "early_taken_os16", "on_tick_held_os8", "on_tick_held_os16",
+              "late_taken_os8", "late_taken_os16", "release_then_load", "early_release_taken")
+    missing = [name for name in wanted if not edge_cover[name]]
+    assert not missing, f"start-edge lock paths not exercised: {missing} ({dict(edge_cover)})"
+    assert not edge_cover["early_held_os8"] and not edge_cover["early_held_os16"], \
+        f"a high run from the clock before its first tick sample held the lock ({edge_cover})"
+    _self_check.start_edge_cover = dict(edge_cover)
     _clear_check()
     _self_check.clear_cover = _clear_check.cover
+    _self_check.start_estimate_cover = _start_estimate_check()
+    # The lead of every start of the random and start-edge streams against
+    # the rule read directly is checked there too (below, on fresh runs).
+    lead_rng = random.Random("rx-model-self-check-lead")
+    for trial in range(100):
+        oversample, pend, transitions, end = _random_trial(lead_rng)
+        model = RxModel(oversample)
+        for item in pend:
+            model.set_cfg(*item)
+        trace, _ = _compare(f"lead {trial}", model, pend, transitions, end, oversample,
+                            lambda c: c)
+        if oversample == 8:
+            assert model.starts == _lead_oracle(trace), (trial, model.starts)
     # Tick generator: count law and phase continuity against a plain loop.
     for trial in range(50):
         schedule = [(-1, rng.randint(0, 1 << 24))]
@@ -1273,4 +1794,6 @@ def _self_check(count=300, resync_count=200):
 if __name__ == "__main__":
     print(f"rx_model self-check: {_self_check()} random channel streams agree (adoptions: "
           f"{_self_check.adopt_cover}), and the LINE_WAIT streams: "
-          f"{_self_check.line_wait_cover}, and the ts_clear streams: {_self_check.clear_cover}")
+          f"{_self_check.line_wait_cover}, the start-edge streams: "
+          f"{_self_check.start_edge_cover}, the ts_clear streams: {_self_check.clear_cover}, "
+          f"and the start-estimate streams: {_self_check.start_estimate_cover}")

@@ -16,11 +16,17 @@ BUILD = {
         {"name": "t3_os8", "parameters": {"OVERSAMPLE": 8}},
         {"name": "t2_os8_minus", "parameters": {"OVERSAMPLE": 8}},
         {"name": "t2_os8_plus", "parameters": {"OVERSAMPLE": 8}},
+        {"name": "t3_sweep_os16", "parameters": {"OVERSAMPLE": 16, "ACC_W": 24}},
+        {"name": "t3_sweep_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_sweep_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_sweep_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_sweep_os8_d", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
     ],
     "timeout_s": 1500,
 }
 
 import ast
+import bisect
 import logging
 import math
 import os
@@ -33,11 +39,12 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.uart import UartSource
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, baud_inc_for
-from model.rx_model import RxModel
+from model.rx_model import PhaseAccumulator, RxModel
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 VARIANT = os.environ.get("OT_TEST_VARIANT", "os16")
 OS = PARAMS.get("OVERSAMPLE", 16)
+ACC_W_PARAM = PARAMS.get("ACC_W", 24)
 PERIOD_PS = 20_000
 RESET_CYCLES = 4
 BAUD = 115_200
@@ -167,7 +174,7 @@ class ChannelBench:
         self.edge0_ps = now_ps() + PERIOD_PS // 2
         self.first_event = len(self.line.events)
         self.start_level = self.line.level
-        self.model = RxModel(OS)
+        self.model = RxModel(OS, ACC_W_PARAM)
         self.frames, self.hits, self.adopts = [], [], []
         self.tasks = [cocotb.start_soon(self._watch_frames()),
                       cocotb.start_soon(self._watch_hits())]
@@ -234,7 +241,7 @@ class ChannelBench:
         """Model against the design for this segment up to end_cycle (default:
         now). Returns the model's frames."""
         end = self.cycle_now() if end_cycle is None else end_cycle
-        model = RxModel(OS)
+        model = RxModel(OS, ACC_W_PARAM)
         model.pending = list(self.model.pending)
         expected = model.run(self.transitions(), end, ts_of=lambda c: c + 1)
         seen = [(cycle, frame) for cycle, frame in self.frames if cycle <= end]
@@ -258,6 +265,7 @@ class ChannelBench:
             f"{label}: hit_o in cycles {seen_hits[:8]}, model {want_hits[:8]}"
         self.model_frames = expected
         self.model_false_starts = model.false_starts
+        self.model_starts = model.starts
         return expected
 
     def source(self, bits, stop_bits, bit_ns):
@@ -385,7 +393,7 @@ async def glitches_under_and_over_the_limit(dut):
     bit_ns = bit_ns_for(0)
     bit_ps = bit_ns * 1000
     tick_ps = TICK_CYCLES * PERIOD_PS
-    under_max = int(2 * TICK_CYCLES)          # cycles: at most two tick samples
+    under_max = math.ceil(2 * TICK_CYCLES)    # clock samples of a pulse shorter than 2P
     # Idle line: low pulses under the limit, each followed by 4 tick periods.
     await bench.off_edge()
     idle_pulses = 0
@@ -629,7 +637,7 @@ async def framing_resync(dut):
     bit_ns = bit_ns_for(0)
     bit_ps = bit_ns * 1000
     tick_ps = TICK_CYCLES * PERIOD_PS
-    under_max = int(2 * TICK_CYCLES)          # cycles: a pulse sampled at most twice
+    under_max = math.ceil(2 * TICK_CYCLES)    # clock samples of a pulse shorter than 2P
     settle_ps = on_ns_grid(4 * tick_ps)       # low after a pulse: the filter count back at 0
     expected = []                             # (data, parity, framing, break, start edge ps)
     deferred = 0
@@ -755,8 +763,8 @@ def t3_placements(count):
 @only("t3_os8", timeout_time=400, timeout_unit="ms")
 async def t3_every_tick_phase_os8(dut):
     """T3 at OVERSAMPLE 8 (cp_rx_t3_os8): 1,040 8N1 frames at 115,200 baud,
-    each with one inverting pulse shorter than two ticks (1 clock up to
-    2 x 54 clocks, sampled at most twice by the filter) placed at tick phase
+    each with one inverting pulse shorter than two ticks (1 up to
+    ceil(2 x 54.25) = 109 clock samples) placed at tick phase
     0..7 of one bit position (start, data bits, stop), every pair of
     position and phase 13 times at sub-tick offsets spread over the tick;
     then 200 such pulses on an idle line. Zero changed bits, zero false
@@ -769,7 +777,7 @@ async def t3_every_tick_phase_os8(dut):
     bit_ns = bit_ns_for(0)
     bit_ps = bit_ns * 1000
     tick_ps = bit_ps / OS
-    under_max = int(2 * TICK_CYCLES)          # cycles: at most two tick samples
+    under_max = math.ceil(2 * TICK_CYCLES)    # clock samples of a pulse shorter than 2P
     placements = t3_placements(1040)
     sent, pulses = [], []
 
@@ -872,3 +880,352 @@ async def t2_os8_minus(dut):
 async def t2_os8_plus(dut):
     """cp_rx_rate_os8: T2's figure at 8x, sender fast."""
     await t2_os8_figure(dut, +1)
+
+
+# ------------------------------------------------------- T3 sweep (spec 4.2, 4.3)
+# Tick periods of the sweep, at this variant's OVERSAMPLE and ACC_W:
+# 115,200 baud (27.127 clocks at 16x, 54.254 at 8x) and a fast rate whose
+# tick is 3.3 clocks.
+T3_FAST_TICK_CYCLES = 3.3
+# Bit times of idle line between frames; the idle pulse before a frame lies
+# this many ticks before its start edge: late enough that a frame it started
+# would be dropped by re-qualification just before the real start edge, so
+# that the real frame's idle count (idle_gap 1) misses a bit time and its
+# gap flag reads 0 (spec 4.3, "Idle gap"); early enough to be dropped in time.
+T3_GAP_BITS = 1.5
+T3_IDLE_LEAD_TICKS = {16: 13, 8: 9}
+T3_LONGEST_REPEATS = 4
+
+
+def t3_increment(rate):
+    """baud_inc at this variant's ACC_W for "115200" or "fast"."""
+    if rate == "115200":
+        return baud_inc_for(BAUD, OS, acc_w=ACC_W_PARAM)
+    return round((1 << ACC_W_PARAM) / T3_FAST_TICK_CYCLES)
+
+
+def sample_tick_index(position):
+    """Spec 4.3's sampling points, in ticks after the HUNT->START cycle, for
+    position 0 (start re-qualification), 1..8 (data bits), 9 (stop) of an
+    8N1 frame, on a clean line (lead 0 at 8x)."""
+    return (8 + 16 * position) if OS == 16 else (4 + 8 * position)
+
+
+class TickGrid:
+    """The channel's tick cycles (spec 3): the accumulator at 0 with no
+    increment until the adoption, the increment from the cycle after it."""
+
+    def __init__(self, adopt_cycle, increment):
+        self.acc = PhaseAccumulator(ACC_W_PARAM, 0)
+        self.acc.set_inc(adopt_cycle + 1, increment)
+        self.ticks = [self.acc.next_tick_after(adopt_cycle + 1)]
+
+    def upto(self, cycle):
+        while self.ticks[-1] <= cycle:
+            self.ticks.append(self.acc.next_tick_after(self.ticks[-1]))
+
+    def at_or_after(self, cycle, count):
+        """``count`` ticks from ``cycle`` on."""
+        self.upto(cycle)
+        index = bisect.bisect_left(self.ticks, cycle)
+        while len(self.ticks) < index + count:
+            self.ticks.append(self.acc.next_tick_after(self.ticks[-1]))
+        return self.ticks[index:index + count]
+
+    def before(self, cycle, count):
+        """The ``count``-th tick before ``cycle``."""
+        self.upto(cycle)
+        index = bisect.bisect_left(self.ticks, cycle)
+        return self.ticks[index - count]
+
+
+def t3_frame_plan(combos):
+    """The frames of a sweep as (combination of the idle pulse before the
+    frame or None, {bit position: combination of its pulse}), positions 0
+    (start) .. 9 (stop). At 16x every frame carries one combination in every
+    bit and before it. At 8x a pulse in the start bit moves the start
+    estimate, and spec 4.3's margins hold for one pulse per frame, so a
+    start-bit pulse is the frame's only one (with the idle pulse before
+    it); the data and stop bits carry three combinations in three
+    consecutive positions each, whose votes never see another's pulse."""
+    if OS == 16:
+        return [(combo, dict.fromkeys(range(10), combo)) for combo in combos]
+    plan = []
+    for index in range(0, len(combos), 3):
+        group = combos[index:index + 3]
+        plan += [(combo, {0: combo}) for combo in group]
+        plan.append((None, {1 + 3 * slot + k: combo for slot, combo in enumerate(group)
+                            for k in range(3)}))
+    return plan
+
+
+async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST_REPEATS):
+    """8N1 frames at the nominal rate with idle_gap 1 carrying single
+    inverting pulses, one per (pulse length in clock samples, tick phase)
+    combination of the sweep (``repeats`` times over, the two longest
+    lengths ``longest_repeats`` times more) in every bit position and on the
+    idle line before a frame (t3_frame_plan). A pulse in a bit starts
+    ``phase`` clocks after the tick four, three or two ticks (by position)
+    before the bit's sample tick; on the idle line ``phase`` clocks after a
+    tick. Lengths up to ceil(2P): pulses shorter than two ticks. No bit may
+    change and no frame may start on the idle line (each frame's gap flag
+    is 1): against the bytes sent and the model."""
+    rng = random.Random(seed)
+    increment = t3_increment(rate)
+    period = (1 << ACC_W_PARAM) / increment
+    bench = ChannelBench(dut)
+    await bench.start()
+    cfg = cfg_for(baud_inc=increment, idle_gap=1)
+    await bench.apply(cfg)
+    grid = TickGrid(bench.adopts[-1], increment)
+    bit_ps = OS * period * PERIOD_PS
+    phases = math.ceil(period)
+    limit = math.ceil(2 * period)
+    combos = [(length, phase) for length in lengths for phase in range(phases)] * repeats
+    # The longest pulses can cover three ticks: again at other accumulator phases.
+    extra = [(length, phase) for length in lengths if length >= limit - 1
+             for phase in range(phases)] * longest_repeats
+    combos += extra
+    plan = t3_frame_plan(combos)
+    lead = T3_IDLE_LEAD_TICKS[OS]
+
+    def time_of(cycle):
+        """A moment sampled first by the rising edge that starts ``cycle``."""
+        return bench.edge0_ps + cycle * PERIOD_PS - PERIOD_PS // 2
+
+    def off_clock(time_ps):
+        """Sender changes keep 1 ns clear of the clock edges, at which the
+        pulses change (mid-cycle, on the falling edge)."""
+        time_ps = int(round(time_ps))
+        into_half = (time_ps - bench.edge0_ps) % (PERIOD_PS // 2)
+        if into_half < 1000:
+            time_ps += 1000 - into_half
+        elif into_half > PERIOD_PS // 2 - 1000:
+            time_ps += PERIOD_PS // 2 + 1000 - into_half
+        return time_ps
+
+    sent, starts, clean_start, shifted = [], [], [], 0
+    frame_pulses, frame_edges = [], []
+    in_frames = on_idle = 0
+    await bench.off_edge()
+    frame_ps = now_ps() + 4 * bit_ps
+    for index, (idle_combo, bit_combos) in enumerate(plan):
+        data = rng.getrandbits(8)
+        start_ps = off_clock(frame_ps)
+        edge_times = [off_clock(start_ps + position * bit_ps) for position in range(11)]
+        # Cycles in which the synchronized line shows each bit edge.
+        sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
+        low = grid.at_or_after(sync_edges[0], 3)
+        start_cycle = low[2] + 1          # HUNT->START on a clean line (spec 4.2, 4.3)
+        ticks = [low[2]] + grid.at_or_after(start_cycle + 1, sample_tick_index(9) + 1)
+        pulses = []
+        if idle_combo is not None:
+            length, phase = idle_combo
+            pulses.append((grid.before(sync_edges[0], lead) + phase, length))
+            on_idle += 1
+        moves_start = False
+        for position, (length, phase) in sorted(bit_combos.items()):
+            offset = (position if position else index) % 3
+            first = ticks[sample_tick_index(position) - 4 + offset] + phase
+            # Keep the pulse in its bit: one clean clock before the next edge.
+            over = first + length + 1 - sync_edges[position + 1]
+            if over > 0:
+                first -= over
+                shifted += 1
+            assert first > sync_edges[position], (position, first, sync_edges[position])
+            moves_start |= first <= start_cycle
+            pulses.append((first, length))
+            in_frames += 1
+        events = [(t, "level", level) for t, level in
+                  zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] + [1])]
+        for first, length in pulses:
+            events += [(time_of(first - 1), "invert", 0), (time_of(first + length - 1), "invert", 0)]
+        for time_ps, kind, level in sorted(events):
+            wait = time_ps - now_ps()
+            if wait > 0:
+                await Timer(wait, unit="ps")
+            if kind == "level":
+                bench.line.value = level
+            else:
+                bench.line.inverted ^= 1
+                bench.line._update()
+        sent.append(data)
+        starts.append(start_cycle)
+        clean_start.append(not moves_start)
+        frame_pulses.append(pulses)
+        frame_edges.append(sync_edges[0])
+        frame_ps = start_ps + (10 + T3_GAP_BITS) * bit_ps
+    await Timer(int(3 * bit_ps), unit="ps")
+    # Each record goes with the frame sent in whose span it became valid.
+    received = [[] for _ in sent]
+    for cycle, frame in bench.frames:
+        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+
+    def combos_of(index):
+        idle_combo, bit_combos = plan[index]
+        return sorted(set(bit_combos.values()) | ({idle_combo} if idle_combo else set()))
+
+    changed = [(index, combos_of(index)) for index, (got, data) in enumerate(zip(received, sent))
+               if len(got) != 1 or got[0].data != data or got[0].parity_err
+               or got[0].framing_err or got[0].brk]
+    started = [(index, plan[index][0]) for index, got in enumerate(received)
+               if any(not frame.gap for frame in got)]
+    label = f"T3 sweep {OS}x, {rate} (P {period:.3f})"
+    dut._log.info("%s: %d combinations of pulse length %d..%d clock samples (ceil(2P) = %d) and "
+                  "tick phase (%d phases), %d times over, %d more for the lengths ceil(2P) - 1 "
+                  "and ceil(2P): %d frames, %d pulses in them (%d moved earlier to stay in their "
+                  "bit), %d on the idle line; %d records, %d frames with a changed bit or not "
+                  "one record, %d after a frame started on the idle line (gap flag 0); first "
+                  "(frame, combinations): %s %s", label, len(combos), lengths[0], lengths[-1],
+                  limit, phases, repeats, len(extra), len(sent), in_frames, shifted, on_idle,
+                  len(bench.frames), len(changed), len(started), changed[:3], started[:3])
+    for index, _ in changed[:3]:
+        dut._log.warning("%s: frame %d sent %#04x, received %s", label, index, sent[index],
+                         received[index])
+    assert lengths[-1] <= limit, f"{label}: lengths beyond ceil(2P)"
+    model_frames = bench.check(label)
+    for cycle in bench.model_false_starts[:3]:
+        # The frames sent before and after the false start, their pulses and
+        # the ticks around it, to name the case.
+        index = bisect.bisect_right(starts, cycle)
+        start = max(c for c, _ in bench.model_starts if c < cycle)
+        near = grid.at_or_after(grid.before(start, 6), 14)
+        changes = [(c + 1, level) for c, level in bench.transitions() if near[0] <= c + 1 <= cycle]
+        dut._log.warning("%s: false start in cycle %d of a start in cycle %d (lead %s); ticks "
+                         "%s; sync_i changes (cycle, level) %s", label, cycle, start,
+                         dict(bench.model_starts)[start], near, changes)
+        for other in (index - 1, index):
+            if 0 <= other < len(sent):
+                dut._log.warning("%s: frame %d sent %#04x, sync_i start edge in cycle %d, "
+                                 "bit %d clocks, pulses (first cycle, clock samples) %s",
+                                 label, other, sent[other], frame_edges[other],
+                                 round(bit_ps / PERIOD_PS), frame_pulses[other])
+    assert len(bench.frames) == len(sent), \
+        f"{label}: {len(bench.frames)} records for {len(sent)} frames sent"
+    assert not changed, f"{label}: {len(changed)} frames with a changed bit, first {changed[:4]}"
+    assert not started, (f"{label}: {len(started)} idle pulses started a frame (gap 0), first "
+                         f"{started[:6]}")
+    moved = [index for index, frame in enumerate(model_frames)
+             if clean_start[index] and frame.start_cycle != starts[index]]
+    assert not moved, f"{label}: frames {moved[:6]} did not start where the sweep placed them"
+    assert not bench.model_false_starts, f"{label}: the model saw a false start"
+    dut._log.info("%s: %d frames as sent and as the model, %d with a start-bit pulse before the "
+                  "start cycle of a clean line", label, len(sent), clean_start.count(False))
+    return len(sent), in_frames, on_idle
+
+
+def t3_lengths(rate, part=0, parts=1):
+    """Pulse lengths 1..ceil(2P) in clock samples, or the part-th of
+    ``parts`` consecutive slices of them (so that a long sweep runs as
+    variants in parallel)."""
+    limit = math.ceil(2 * (1 << ACC_W_PARAM) / t3_increment(rate))
+    bounds = [1 + limit * index // parts for index in range(parts + 1)]
+    return list(range(bounds[part], bounds[part + 1]))
+
+
+@only("t3_sweep_os16", timeout_time=4000, timeout_unit="ms")
+async def t3_sweep_115200_os16(dut):
+    """T3 at 16x, 115,200 baud (ACC_W 24, baud_inc 618,475, P = 27.127):
+    pulses of 1..55 clock samples at every tick phase 0..27, in every bit of
+    an 8N1 frame and on the idle line before it (the lengths 54 and 55 at
+    four more accumulator phases): no bit changed, no frame started."""
+    await t3_sweep(dut, "115200", t3_lengths("115200"), 1, "channel-rx-t3-sweep-115200-os16")
+
+
+@only("t3_sweep_os16", timeout_time=1000, timeout_unit="ms")
+async def t3_sweep_fast_os16(dut):
+    """T3 at 16x, tick period 3.3 clocks: pulses of 1..7 clock samples at
+    every tick phase, 20 times over at changing accumulator phases."""
+    await t3_sweep(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-sweep-fast-os16")
+
+
+# The 8x sweep at 115,200 baud in four variants, by pulse length.
+T3_OS8_PARTS = ("t3_sweep_os8_a", "t3_sweep_os8_b", "t3_sweep_os8_c", "t3_sweep_os8_d")
+
+
+@only(*T3_OS8_PARTS, timeout_time=5000, timeout_unit="ms")
+async def t3_sweep_115200_os8(dut):
+    """T3 at 8x, 115,200 baud (ACC_W 32, P = 54.254): pulses at every tick
+    phase 0..54, each in the start bit, in three data or stop bits and on
+    the idle line (t3_frame_plan); the variants _a to _d take the lengths
+    1..27, 28..54, 55..81 and 82..109 clock samples (109 = ceil(2P))."""
+    part = T3_OS8_PARTS.index(VARIANT)
+    await t3_sweep(dut, "115200", t3_lengths("115200", part, len(T3_OS8_PARTS)), 1,
+                   f"channel-rx-t3-sweep-115200-os8-part-{part}")
+
+
+@only("t3_sweep_os8_a", timeout_time=1000, timeout_unit="ms")
+async def t3_sweep_fast_os8(dut):
+    """T3 at 8x, tick period 3.3 clocks (ACC_W 32): pulses of 1..7 clock
+    samples at every tick phase, 20 times over, each in the start bit, in
+    three data or stop bits and on the idle line."""
+    await t3_sweep(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-sweep-fast-os8")
+
+
+# ------------------------------------- 8x samples settled by the next clock
+@only("os8", timeout_time=100, timeout_unit="ms")
+async def late_fix_os8(dut):
+    """cp_rx_late_fix_data, cp_rx_late_false_start (spec 4.3, OVERSAMPLE 8):
+    8N1 frames at 115,200 baud on the tick grid (each bit edge ``lag``
+    clocks before its first tick sample), with votes that end in a run of
+    three tick samples whose clock before the first has the other level, so
+    that the next clock sample settles the sample. In data bit 2 (low) a
+    high pulse from the clock of its tick index 4 to that of index 6, the
+    sample tick: the bit, 1 at the tick, settles to 0 in the next cycle. In
+    data bit 5 (high) a low pulse from the clock of index 2 to the clock
+    before index 4: the bit settles to the 1 it had. Then, on an idle line,
+    a low level from an edge to the clock before the fourth tick sample
+    after it: START goes on to DATA at the re-qualification tick and turns
+    into a false start in the next cycle. Against the model (each settled
+    sample in the cycle it gives, no record from the false start) and the
+    bytes sent."""
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.apply(cfg_for(data_bits=8, two_stop=0))
+    grid = TickGrid(bench.adopts[-1], BAUD_INC)
+    period = (1 << ACC_W_PARAM) / BAUD_INC
+    await bench.off_edge()
+    data = 0x23                 # bit 2 low, bit 5 high
+    changed_bit, kept_bit = 2, 5
+    levels, sent, want_fixes, want_false = [], [], [], []
+    first_tick = grid.at_or_after(bench.cycle_now() + 4 * OS * round(period), 1)[0]
+    for lag in (1, round(period / 2), math.floor(period) - 2):
+        # ticks[0] is the first low tick sample of the start bit (tick a of
+        # the spec's timing table); bit m's samples are ticks[8m .. 8m+7].
+        ticks = grid.at_or_after(first_tick, 12 * OS)
+        for position in range(10):
+            level = 0 if position == 0 else (data >> (position - 1)) & 1 if position < 9 else 1
+            levels.append((ticks[OS * position] - lag, level))
+        high = ticks[OS * (1 + changed_bit):]
+        levels += [(high[4], 1), (high[6] + 1, 0)]
+        want_fixes.append((high[6] + 1, "data", changed_bit, 1, 0))
+        low = ticks[OS * (1 + kept_bit):]
+        levels += [(low[2], 0), (low[4], 1)]
+        want_fixes.append((low[6] + 1, "data", kept_bit, 1, 1))
+        sent.append(data)
+        # Idle, then a low level over tick samples 0..3 and the clock before 4.
+        cut = grid.at_or_after(ticks[11 * OS], OS)
+        levels += [(cut[0] - lag, 0), (cut[4], 1)]
+        want_fixes.append((cut[6] + 1, "start", 1))
+        want_false.append(cut[6] + 1)
+        first_tick = grid.at_or_after(cut[0] + 3 * OS * round(period), 1)[0]
+    for cycle, level in sorted(levels):
+        wait = bench.edge0_ps + (cycle - 1) * PERIOD_PS - PERIOD_PS // 2 - now_ps()
+        assert wait > 0, f"level change for cycle {cycle} scheduled too late"
+        await Timer(wait, unit="ps")
+        bench.line.value = level
+    await Timer(3 * OS * round(period) * PERIOD_PS, unit="ps")
+    frames = bench.check("late fix")
+    model = RxModel(OS, ACC_W_PARAM)
+    model.pending = list(bench.model.pending)
+    model.run(bench.transitions(), bench.cycle_now(), ts_of=lambda c: c + 1)
+    assert [frame.data for _, frame in bench.frames] == sent, \
+        f"records {[frame for _, frame in bench.frames]}, sent {sent}"
+    assert all(lead == 0 for _, lead in model.starts), f"starts {model.starts}"
+    assert model.late_fixes == want_fixes, f"settled samples {model.late_fixes}, want {want_fixes}"
+    assert model.false_starts == want_false, f"false starts {model.false_starts}"
+    dut._log.info("late fix 8x: %d frames as sent, %d data bits settled (%d changed), %d "
+                  "re-qualifications turned into false starts, all as the model",
+                  len(frames), 2 * len(sent), len(sent), len(want_false))
+    dut._log.info("cover: cp_rx_late_fix_data")
+    dut._log.info("cover: cp_rx_late_false_start")

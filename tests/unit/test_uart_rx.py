@@ -78,14 +78,40 @@ class Stimulus:
         """The first cycle after the last covered tick."""
         return self._tick(self.position - 1) + 1 if self.position else 0
 
-    def hold(self, level, count):
-        """sync_i at ``level`` for the next ``count`` tick samples."""
+    def hold(self, level, count, at=None):
+        """sync_i at ``level`` for the next ``count`` tick samples; a change
+        lands in cycle ``at`` (after the last covered tick, at or before the
+        next) or in a random one there."""
         if count <= 0:
             return
         if level != self.level:
             low = self._tick(self.position - 1) + 1 if self.position else 0
-            self.sync.append((self.rng.randint(low, self._tick(self.position)), level))
+            high = self._tick(self.position)
+            if at is None:
+                at = self.rng.randint(low, high)
+            assert low <= at <= high, f"change in cycle {at} outside {low}..{high}"
+            self.sync.append((at, level))
             self.level = level
+        self.position += count
+        self._tick(self.position)
+
+    def hold_passing(self, level, count, latest=False):
+        """sync_i at ``level`` (a change) for the next ``count`` tick samples
+        and on a clock before the first of them (the one right before it with
+        ``latest``, else a random one after the previous tick): three tick
+        samples and one clock more is a level the glitch filter passes, on
+        its third tick (spec 4.2). Where no clock before the next tick is
+        free (after the previous tick and after the last change of sync_i),
+        the next tick and those after it move one clock later."""
+        assert level != self.level and self.position
+        low = self._tick(self.position - 1) + 1
+        if self.sync:
+            low = max(low, self.sync[-1][0] + 1)
+        if self._tick(self.position) - low < 1:
+            self.ticks[self.position:] = [tick + 1 for tick in self.ticks[self.position:]]
+        first = self._tick(self.position)
+        self.sync.append((first - 1 if latest else self.rng.randint(low, first - 1), level))
+        self.level = level
         self.position += count
         self._tick(self.position)
 
@@ -103,13 +129,15 @@ class Stimulus:
         self.cfg = cfg
         self.cfg_schedule.append((self.now(), cfg))
 
-    def frame(self, data, kind="ok", bit_ticks=None, glitches=()):
+    def frame(self, data, kind="ok", bit_ticks=None, glitches=(), start_at=None):
         """One frame under the current cfg. kind: ok, parity (wrong parity bit),
         stop1 / stop2 (that stop bit low at its sample, high again before the
         bit ends), stop1_full / stop2_full (that stop bit low for its whole
         length; with stop1_full the second stop bit is high), break (all low,
         stop low). glitches: (bit position, offset ticks, length ticks)
-        inverted pulses."""
+        inverted pulses. start_at: the cycle in which sync_i falls for the
+        start bit (after the last covered tick, at or before the next; else a
+        random one)."""
         cfg = self.cfg
         bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
         if cfg.parity != PAR_NONE:
@@ -122,6 +150,7 @@ class Stimulus:
             bits = [0] * len(bits)
         lengths = bit_ticks or [OS] * len(bits)
         glitch_at = {position: (offset, length) for position, offset, length in glitches}
+        assert start_at is None or (0 not in glitch_at and self.level == 1)
         # "stop1" and "stop2" keep the line low only past the sample, so the
         # receiver leaves LINE_WAIT inside the stop bit; the _full kinds make
         # it wait there until the next bit (spec 4.3).
@@ -143,7 +172,7 @@ class Stimulus:
                 self.hold(1 - bit, pulse)
                 self.hold(bit, length - offset - pulse)
             else:
-                self.hold(bit, length)
+                self.hold(bit, length, start_at if position == 0 else None)
         self.intended.append((data if kind != "break" else 0, kind))
 
     def idle(self, count):
@@ -421,9 +450,10 @@ async def errors_and_false_starts(dut):
     stim.set_cfg(data_bits=7, parity=PAR_NONE, two_stop=0)
     false_pulses = 0
     for width in range(3, OS // 2):
-        # A low pulse that the filter passes but that is high again at the
-        # re-qualification sample (filter delay is the same on both edges).
-        stim.hold(0, width)
+        # A low pulse that the filter passes (its tick samples and the clock
+        # before the first) but that is high again at the re-qualification
+        # sample (filter delay is the same on both edges).
+        stim.hold_passing(0, width)
         stim.idle(2 * OS)
         stim.sub_tick_pulse()
         stim.idle(OS)
@@ -509,8 +539,10 @@ async def idle_gap(dut):
 # Resynchronization cases: (ticks the bad stop bit stays low beyond its bit
 # time, high pulses inside that low stretch, ticks of high line before the
 # good frame). A pulse is a number of tick samples (1 or 2: the filter
-# removes it) or "sub" (between two ticks, never sampled); three samples is
-# the shortest high stretch the filter passes.
+# removes it) or "sub" (between two ticks, never sampled). The high line
+# before the good frame also holds on a clock before its first tick sample:
+# three samples and that clock is the shortest high stretch the filter
+# passes.
 RESYNC_CASES = [
     (0, (), OS),
     (OS // 2, (), 3),
@@ -554,7 +586,7 @@ async def framing_resync(dut):
                             stim.hold(1, pulse)
                         # Low long enough for the filter count to return to 0.
                         stim.hold(0, 4)
-                    stim.idle(high)
+                    stim.hold_passing(1, high)
                     stim.frame(rng.getrandbits(stim.cfg.data_bits))
                     stim.idle(rng.choice([0, 3, OS]))
                 stim.idle(OS)
@@ -858,7 +890,11 @@ async def false_start_then_real_start(dut):
     await start(dut)
     half = OS // 2
     # (pulse ticks, high ticks): filtered low for the pulse, high again at the
-    # re-qualification tick, the real start edge before that tick.
+    # re-qualification tick, the real start edge before that tick. Each level
+    # also holds on a clock before its first tick sample, so the filter
+    # passes it on its third; at OVERSAMPLE 8 that clock also makes the
+    # three high votes of the re-qualification a majority, and releases the
+    # edge lock on the third high tick sample (spec 4.3, 4.4).
     shapes = [(3, half - 2), (half - 4, half - 3), (half - 3, half - 3)] if OS == 16 else [(3, 3)]
     covered = 0
     for tick_gap in (1, 3):
@@ -869,8 +905,8 @@ async def false_start_then_real_start(dut):
             pulses = []
             for width, high in shapes * 2:
                 before = len(stim.sync)
-                stim.hold(0, width)
-                stim.hold(1, high)
+                stim.hold_passing(0, width)
+                stim.hold_passing(1, high)
                 pulses.append(next(c for c, level in stim.sync[before:] if level == 0))
                 stim.frame(rng.getrandbits(8) | 0x41)
                 stim.idle(3 * OS)
@@ -898,6 +934,74 @@ async def false_start_then_real_start(dut):
             await release(dut)
     dut._log.info("cover: cp_rx_false_start_edge (%d frames whose start edge fell in a "
                   "rejected START keep that edge's timestamp)", covered)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def start_edge_after_early_high_run(dut):
+    """cp_rx_start_edge_early: a false start (a low pulse that the filter
+    passes, high again at the re-qualification sample), then a high run of
+    exactly three tick samples and the clock right before the first, then
+    the real start edge on the clock after the third. The pulse's edge sets
+    edge_lock; the run releases it on its third tick sample (high_ticks 2,
+    high_early: the run began before its first tick sample), so the edge
+    register takes the real edge in the next cycle and the record carries
+    its timestamp, not the pulse's (spec 4.4). Ticks every cycle (the clock
+    before the run opened by moving the ticks after it one clock later),
+    one to three and three to five cycles apart. The model's frames against
+    that edge and every output against the model in every cycle."""
+    rng = random.Random("uart-rx-start-edge-after-early-high-run")
+    await start(dut)
+    half = OS // 2
+    # Low tick samples of the pulse. 16x: the filter flips three ticks into
+    # each level, so the line is high again at the re-qualification (tick 8,
+    # one tick later when the HUNT->START cycle is a tick) and the real
+    # edge's flip comes after it. 8x: the five votes of the re-qualification
+    # hold the three high samples, the high level also on the clock before
+    # them, and at most two of the pulse's.
+    widths = [half - 2, half - 1] if OS == 16 else [3, 4]
+    covered = 0
+    for name, stim in (("tick gap 1", Stimulus(rng, 1)), ("tick gap 3", Stimulus(rng, 3)),
+                       ("ticks 3 to 5 apart", SpacedTicks(rng))):
+        stim.idle(3 * OS)
+        stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+        cases = []
+        for width in widths * 2:
+            before = len(stim.sync)
+            stim.hold_passing(0, width)
+            pulse = stim.sync[before][0]
+            stim.hold_passing(1, 3, latest=True)
+            rise = stim.sync[-1][0]
+            third = stim.now() - 1
+            # Spec 4.4: in the third tick cycle sync_i is high, high_ticks is
+            # 2 and high_early 1, so edge_lock clears; the fall in the next
+            # cycle loads the edge register.
+            edge = third + 1
+            stim.frame(rng.getrandbits(8) | 0x41, start_at=edge)
+            stim.idle(3 * OS)
+            cases.append((pulse, rise, third, edge))
+        label = f"start edge after an early high run, {name}"
+        exp = stim.build(random.Random(f"early-high-run-{name}-handshake"))
+        assert len(exp.frames) == len(cases) and not exp.dropped, \
+            f"{label}: {len(exp.frames)} frames for {len(cases)} sent"
+        ticks = set(stim.ticks)
+        for frame, (pulse, rise, third, edge) in zip(exp.frames, cases):
+            # The case is the one meant: the run covers three tick samples,
+            # the last on its last clock, and one clock before the first; the
+            # pulse was a false start before the frame's start.
+            run_ticks = [c for c in range(rise, edge) if c in ticks]
+            assert len(run_ticks) == 3 and run_ticks[0] == rise + 1 and run_ticks[-1] == third, \
+                (label, rise, edge, run_ticks)
+            assert any(pulse < fs < frame.start_cycle for fs in exp.false_starts), \
+                (label, "no false start between the pulse and the frame", frame)
+            assert frame.edge_cycle == edge and frame.ts == ts_of(edge) != ts_of(pulse), \
+                (label, frame, "edge", edge, "pulse", pulse)
+            covered += 1
+        check_intended(dut, exp, stim, label)
+        taken = await drive(dut, exp, label)
+        assert taken == len(exp.taken) == len(cases), f"{label}: {taken} frames taken"
+        await release(dut)
+    dut._log.info("cover: cp_rx_start_edge_early (%d frames take the real edge right after a "
+                  "high run of three tick samples and the clock before them)", covered)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -1058,3 +1162,90 @@ async def adopt_holds_start_and_capture(dut):
     dut._log.info("cover: cp_cfg_adopt_start_cycle (receiver)")
     dut._log.info("cover: cp_rx_capt")
     dut._log.info("cover: cp_rx_inflight")
+
+
+class SpacedTicks(Stimulus):
+    """Ticks three to five cycles apart: room between two ticks for a
+    one-clock pulse of sync_i that no tick samples."""
+
+    def _tick(self, index):
+        while len(self.ticks) <= index:
+            last = self.ticks[-1] if self.ticks else 4
+            self.ticks.append(last + self.rng.randint(3, 5))
+        return self.ticks[index]
+
+
+# High pulses in a start bit before the filter flips (spec 4.4): (low tick
+# samples before the pulse, shape). "clock": one clock of sync_i high between
+# two ticks, sampled by none; "tick": one tick sample high.
+START_PULSES = [(1, "clock"), (2, "clock"), (1, "tick"), (2, "tick")]
+
+
+def frame_with_start_pulse(stim, data, first_low, shape):
+    """An 8N1 frame whose start bit holds a high pulse after ``first_low``
+    low tick samples. Returns (the cycle sync_i fell for the start bit, the
+    cycle it fell again at the pulse's end)."""
+    assert stim.level == 1 and stim.cfg.data_bits == 8 and not stim.cfg.two_stop
+    before = len(stim.sync)
+    stim.hold(0, first_low)
+    if shape == "clock":
+        stim.sub_tick_pulse(level=1)
+        assert len(stim.sync) == before + 3, "no room for a one-clock pulse"
+        stim.hold(0, OS - first_low)
+    else:
+        stim.hold(1, 1)
+        stim.hold(0, OS - first_low - 1)
+    edge, pulse_end = [c for c, level in stim.sync[before:] if level == 0][:2]
+    for bit in range(8):
+        stim.hold((data >> bit) & 1, OS)
+    stim.hold(1, OS)
+    stim.start_edges.append(edge)
+    stim.intended.append((data, "ok"))
+    return edge, pulse_end
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def start_edge_held_through_start_pulse(dut):
+    """cp_rx_start_edge_held: a high pulse of one clock (between two ticks)
+    or of one tick sample inside the start bit, after one or two low tick
+    samples, before the filter passes the start: its falling edge never
+    replaces the start edge (spec 4.4, edge_lock), so the record carries the
+    timestamp of the first fall of sync_i. Then with an arm whose ts_clear_i
+    window covers or follows that edge's load and ends before the pulse's
+    falling edge: the start edge is stale and stays so, the frame is dropped
+    whole. Every output against the model in every cycle, the records also
+    against the bytes sent and their first falling edge."""
+    rng = random.Random("uart-rx-start-edge-held")
+    await start(dut)
+    held = dropped = 0
+    for with_arm in (False, True):
+        stim = SpacedTicks(rng)
+        stim.idle(3 * OS)
+        stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+        edges = []
+        for first_low, shape in START_PULSES * 2:
+            edges.append(frame_with_start_pulse(stim, rng.getrandbits(8) | 0x81, first_low,
+                                                shape))
+            stim.idle(2 * OS)
+        plain = stim.build(random.Random(f"start-edge-held-plain-{with_arm}"))
+        assert len(plain.frames) == len(edges)
+        for frame, (edge, pulse_end) in zip(plain.frames, edges):
+            # The case is the one meant: the pulse's edge comes before the start.
+            assert pulse_end < frame.start_cycle, ("pulse after the start", frame, pulse_end)
+        arms = [rng.randint(edge - 2, pulse_end - 3) for edge, pulse_end in edges] \
+            if with_arm else []
+        label = f"start edge held through a start-bit pulse, arm {with_arm}"
+        exp = stim.build(random.Random(f"start-edge-held-{with_arm}-handshake"), arms=arms)
+        if with_arm:
+            assert len(exp.dropped) == len(edges) and not exp.frames, f"{label}: model keeps"
+            check_intended(dut, exp, stim, label, set(range(len(edges))))
+            dropped += len(exp.dropped)
+        else:
+            check_intended(dut, exp, stim, label)
+            held += len(exp.frames)
+        taken = await drive(dut, exp, label)
+        assert taken == len(exp.taken), f"{label}: {taken} frames taken, model {len(exp.taken)}"
+        await release(dut)
+    dut._log.info("%d frames kept their first falling edge through a start-bit pulse, %d on a "
+                  "stale edge dropped", held, dropped)
+    dut._log.info("cover: cp_rx_start_edge_held")
