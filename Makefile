@@ -117,9 +117,16 @@ synth:
 	mkdir -p build/pnr
 	$(ORFS_MAKE) synth
 
+# make pnr passes only if the stock metadata check (util/checkMetadata.py)
+# finds every limit of flow/$(BLOCK)/rules-base.json met in the final
+# results; a missing metric or rules file fails it too. Three sub-makes, not
+# the stock metadata target, so that under make -j the check never reads the
+# metadata before it is written.
 pnr:
 	mkdir -p build/pnr
 	$(ORFS_MAKE)
+	$(ORFS_MAKE) metadata-generate
+	$(ORFS_MAKE) metadata-check
 
 # Gate-level checks of the synthesized netlist of the block BLOCK names (uart
 # or spi) in Icarus (outside CI): X from reset, smoke test.
