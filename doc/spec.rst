@@ -95,7 +95,7 @@ trig_o            out   logic          trigger output, from a flop
 axi_req_o         out   axi_req_t      AW, W, B-ready; every field from a flop
 axi_rsp_i         in    axi_rsp_t      AW-ready, W-ready, B channel
 wr_ptr_o          out   [31:0]         byte address after the last acknowledged
-                                       burst
+                                       burst; 0 from reset until the first arm
 ovf_o             out   logic          sticky: a record was dropped (buffer full)
 bus_err_o         out   logic          sticky: SLVERR or DECERR seen
 busy_o            out   logic          capture armed, flushing or bursts in flight
@@ -139,7 +139,8 @@ What the block relies on and the integrator provides:
 * The AXI4 slave follows the AXI4 write rules: one B response per accepted
   burst, in order for the single ID, never before the burst's last W beat.
   ``ring_base`` and ``ring_size`` are multiples of 8 (bits 2:0 are ignored) and
-  ``ring_base + ring_size`` does not pass 2^32.
+  ``ring_base + ring_size`` does not pass 2^32. ``rst_ni`` is also the AXI4
+  interface's ARESETn, so the slave and interconnect are reset with it.
 * Timestamps wrap after 2^40 clocks (about 6.1 hours at 50 MHz); software that
   captures longer unwraps them (section 6).
 
@@ -412,7 +413,9 @@ HUNT
 START
   On a tick: if ``tcnt == HALF-1`` then, if ``bv == 0``, go to DATA with
   ``tcnt <= 0`` and bit index 0; else **false start**: back to HUNT, nothing
-  is recorded, no trigger, no history change. Otherwise ``tcnt++``.
+  is recorded, no trigger, no history change (at OS = 8 a vote decided by
+  the next clock sample can turn the DATA into a false start one cycle
+  later, below). Otherwise ``tcnt++``.
 
 DATA
   On a tick with ``tcnt == OS-1``: sample ``bv`` as data bit *i* (LSB
@@ -434,12 +437,15 @@ STOP1
   * parity error as above, and not a break.
 
   Then: break → BREAK_WAIT; else if ``two_stop`` → STOP2 (``tcnt <= 0``);
-  else the frame is complete → HUNT if the stop sample was 1, LINE_WAIT if
-  it was 0.
+  else the frame is complete → HUNT if the stop sample was 1 and ``line``
+  is 1, LINE_WAIT otherwise (at OS = 8 the vote can read a stop bit high
+  while a pulse still delays the filter's rise; hunting then would start on
+  that low level).
 
 STOP2
   On a tick with ``tcnt == OS-1``: the sample is ``bv``; a 0 sets the
-  framing error; the frame is complete → HUNT if this sample was 1, LINE_WAIT if it was 0.
+  framing error; the frame is complete → HUNT if this sample was 1 and
+  ``line`` is 1, LINE_WAIT otherwise.
 
 LINE_WAIT
   ``tcnt <= 0``; in the first cycle with ``line == 1`` go to HUNT (enabled
@@ -482,34 +488,63 @@ HUNT→START cycle (reset values in brackets):
   it, ``sync_prev`` at its tick (section 4.4). On a tick: ``phist <=
   {phist[2:0], sync_prev}``.
 * ``age`` (3 bits, 4): ticks since the raw start edge, saturating at 4. On a
-  tick: ``age <= 0`` if ``sync == 0`` and ``hist[2:0] == 3'b111`` (the first
-  low sample after three high ones), else ``age <= min(age + 1, 4)``.
+  tick: ``age <= 0`` if ``sync == 0`` and the edge register of section 4.4
+  has loaded since the last such reset, in this cycle or before (the first
+  low tick sample at or after the start edge), else ``age <= min(age + 1,
+  4)``. ``edge_new`` (reset 0) holds that the edge register has loaded and
+  no tick has taken it yet. So a high pulse inside the start bit that the
+  filter rejects (three tick samples and no clock more) moves neither the
+  timestamp nor the start estimate.
 
 In every cycle, with the five votes ``s = {hist[3], hist[2], hist[1],
 hist[0], sync}`` (oldest first) and ``p = {phist[3], phist[2], phist[1]}``
-the clock samples before the first three::
+the clock samples before the first three, let ``v = majority(s)`` (1: three
+or more ones) and call a *bare run* the case in which exactly three votes
+are ``v``, they are consecutive, ``s[j], s[j+1], s[j+2]``, and ``p[j] !=
+v``::
 
-    bv   = majority(s)                        (1: three or more ones)
-    bv   = !bv  if exactly three votes are bv, they are consecutive,
-                s[j], s[j+1], s[j+2], and p[j] != bv
+    bare run at j = 0 or 1 (its last vote is not this tick's):   bv = !v
+    bare run at j = 2 (hist[1], hist[0], sync):                   newest run
+    otherwise:                                                    bv = v
     lead = min(age, 4) - 2                    (read in the HUNT→START cycle)
 
-The exception is section 4.2's extra clock sample: three votes of one level
-count as a majority only when that level also held on the clock before the
-first of them, or a fourth vote has it. A pulse shorter than two ticks that
-covers three tick samples starts on the clock of the first (section 4.2),
-so it never outvotes the bit: the second half of target 3 at OVERSAMPLE =
-8. On a clean line the exception moves a decision only when an edge inside
-the five votes falls on the very clock of a tick sample, by that one clock.
+This is section 4.2's extra clock sample: three votes of one level count as
+a majority only when that level also held on the clock before the first of
+them, or on the clock after the last. A pulse shorter than two ticks that
+covers three tick samples starts on the clock of the first and ends on the
+clock of the third (section 4.2). For a bare run that ends on the sample
+tick itself the clock after it is the next cycle's ``sync``, so the
+**newest run** is decided by it, one cycle after the tick:
+
+* A data or parity sample takes ``bv = v`` at the tick and marks it
+  (``late_fix``, one cycle); in the next cycle the sample becomes that
+  cycle's ``sync``, with its effect on ``data``, the parity error and the
+  break check (a data or parity bit counts towards the break check only
+  from then). ``data_o`` shows the final bit in that cycle already, which is
+  the ``data_done`` cycle of the last data bit.
+* The start re-qualification goes on to DATA at the tick; in the next cycle,
+  if that cycle's ``sync`` is 1, it is a **false start** there instead
+  (HUNT, as at the tick; the idle count clears).
+* The stop samples take ``bv = v`` at the tick with no second look: the stop
+  strobe and the trigger stay one clock after the first stop sample tick
+  (section 5.2).
+
+So a pulse shorter than two ticks never outvotes a data bit, the parity bit
+or the start bit (the second half of target 3 at OVERSAMPLE = 8); it can
+still outvote a stop sample when it covers exactly the three tick samples
+that end at that sample's tick. On a clean line with one edge inside the
+five votes, the bare run is the newest one and the clock after it has its
+level, so every sample is the plain majority.
 
 ``bv`` is read only on sample ticks; there it votes the tick sample of that
-cycle and the four before it. ``age`` is at least 2 in every HUNT→START cycle
-(the filter needs three low samples after the last three high ones), so
-``lead`` is 0, 1 or 2: it moves every sample of the frame ``lead`` ticks
-earlier. With *E* the last tick before the HUNT→START cycle (the filter's
+cycle and the four before it. ``age`` is at least 2 in every HUNT→START
+cycle (the filter shows low only after three low tick samples since a high
+run it passes, which is what resets ``age``), so ``lead`` is 0, 1 or 2: it
+moves every sample of the frame ``lead`` ticks earlier. With *E* the last
+tick before the HUNT→START cycle (the filter's
 flip, for a frame that starts at once), the samples are placed for a raw
 start edge at tick ``E - 2 - lead = max(A, E - 4)``, where *A* is the tick of
-the first low sample after the last three high ones. *A* is right when a
+the first low tick sample at or after the start edge. *A* is right when a
 high pulse inside the start bit delays the flip, and early when a low pulse
 lies just before the edge; ``E - 4`` bounds how early.
 
@@ -572,17 +607,22 @@ high long enough for the filter to pass it. In every receiver state:
 * ``high_ticks`` (2 bits, reset 3) counts the tick samples of the present
   high run of ``sync``: 0 in a cycle with ``sync == 0``, else ``+1`` on a
   tick, saturating at 3.
+* ``high_early`` (reset 1) loads ``sync_prev`` on the run's first tick sample
+  (a tick with ``sync == 1`` and ``high_ticks == 0``): the run began on an
+  earlier clock.
 * ``edge_lock`` (reset 0) sets when the edge register loads and clears in a
-  cycle with ``high_ticks == 3 && sync == 1`` (a high run over three tick
-  samples and one clock more, section 4.2).
+  cycle with ``sync == 1`` and either ``high_ticks == 3`` or a tick with
+  ``high_ticks == 2 && high_early``: a high run over three tick samples and
+  one clock more, before the first or after the third, the level the filter
+  passes (section 4.2).
 * The edge register loads ``ts`` on a falling edge while ``edge_lock`` is 0.
 
 On the HUNT→START cycle the edge register is copied into the frame's
 timestamp. So a pulse shorter than two ticks inside the start bit, which
 never flips the filter, never moves the timestamp either; later edges (a
 glitch inside the frame) never move it; and a real start edge that falls
-while a false start is being rejected, after the false start's line has been
-high again for three ticks, is the one the next frame takes. A low pulse
+while a false start is being rejected, after a high level that the filter
+would pass, is the one the next frame takes. A low pulse
 less than three ticks before the real edge makes the pulse's edge the start
 edge.
 
@@ -605,11 +645,15 @@ arm takes effect and the two after it (an edge latched then was sampled on
   ``ts_clear``, is **dropped whole**: the receiver still follows it on the
   line, but it raises no ``data_done``, no stop strobe (so no ``hit`` and no
   trigger), no ``done`` (so no history change) and no record;
-* a completed frame still waiting for the packer is discarded during
-  ``ts_clear``;
+* a completed frame still waiting for the packer is discarded at the end of
+  the arm cycle, the first ``ts_clear`` cycle; in that cycle the packer
+  still grants one such frame as in any cycle: its record is not stored
+  (below), but the round-robin pointer moves past its channel (section 6.2),
+  so the grant changes the order in which channels that complete together
+  later are packed;
 
 and the buffer stores nothing during ``ts_clear`` (``store`` is low), which
-drops a record the packer granted just before the arm.
+drops a record the packer granted just before the arm or in its cycle.
 
 4.5 Frame output
 ----------------
@@ -771,7 +815,11 @@ bits    field        meaning
 54      break        break record (data 0)
 55      trigger      frame's hit was part of a firing event (section 5.3)
 56      lost         one or more records were dropped just before this one
-57      gap          frame follows an idle gap of at least ``idle_gap`` bit times
+57      gap          at least ``idle_gap`` x OVERSAMPLE ticks with the line high
+                     counted in HUNT before this frame's start (section 4.3);
+                     after a frame, from its last stop sample to the filter's
+                     flip at this start edge: on a clean line the idle time
+                     between the two frames plus half a bit
 60:58   lost_count   records dropped before this one, saturating at 7
 63:61   reserved     0; bit 63 is the common ``item_cont`` bit: every
                      odeon-trig record is an item of one record (section 7.5)
@@ -781,11 +829,12 @@ bits    field        meaning
 ----------------------------
 
 A round-robin arbiter over the N_CH ``frame_valid`` requests grants one per
-cycle (``frame_ready`` is the grant, combinational); the pointer moves past
-the granted channel. The packer registers the record (timestamp corrected,
-channel number, frame fields, lost fields 0) and pushes it to the ring one
-cycle after the grant. Each request is served within N_CH cycles (asserted).
-Per-channel order is arrival order, which is timestamp order.
+cycle (``frame_ready`` is the grant, combinational); the pointer, the
+channel scanned first, resets to channel 0 and moves past the granted
+channel (an arm does not reset it, section 4.4). The packer registers the
+record (timestamp corrected, channel number, frame fields, lost fields 0)
+and pushes it to the ring one cycle after the grant. Each request is served
+within N_CH cycles (asserted). Per-channel order is arrival order, which is timestamp order.
 
 With the record the packer pushes ``push_capt``: the granted frame's
 ``capt`` bit, registered with the record and high only with ``push``. It is
@@ -865,9 +914,10 @@ three flags are given for heads only (section 7.5).
 ------------------------------------
 
 An **arm request** is a rising edge of ``arm_i`` (``arm_i`` high, its
-registered copy low), remembered while ``arm_i`` stays high. It **takes
-effect** in a cycle in which it is pending, the state is IDLE or HALTED and the
-writer has nothing outstanding. At the end of that cycle: ``ts <= 0``, the
+registered copy low; the copy resets to 0, so ``arm_i`` high when reset is
+released is an arm request), remembered while ``arm_i`` stays high. It
+**takes effect** in a cycle in which it is pending, the state is IDLE or
+HALTED and the writer has nothing outstanding. At the end of that cycle: ``ts <= 0``, the
 buffer and the writer restart (address at ``ring_base``, ``wr_ptr_o =
 ring_base``), ``ovf_o``, ``bus_err_o``, ``wrap_o``, ``done_o``,
 ``trig_addr_o`` and ``trig_addr_valid_o`` clear, the event and post-trigger
@@ -956,10 +1006,10 @@ effect:
   (section 7.1). The trigger record is therefore the first record with its
   ``trigger`` bit that the buffer takes, written or dropped for a full buffer.
   A dropped one still starts the count, so the capture ends on its count
-  (with the buffer of section 7.1 it is never dropped for the front ends of
-  this project, which complete at most one item per lane between the
-  trigger event and the trigger record's push; the rule covers a front end
-  that completes more); ``trig_lost`` (combinational: that drop, in that
+  (it is dropped only under memory backpressure: the buffer's spare entries
+  hold one item per lane, but with a two-stop trigger frame, pushed a bit
+  time after its event, faster channels can complete several frames
+  meanwhile); ``trig_lost`` (combinational: that drop, in that
   first cycle) tells the writer, whose ``trig_addr_valid_o`` then stays low
   for the capture, and ``ovf_o`` and the next record's ``lost`` show the drop.
 * ``post_left`` (32 bits): loaded with the ``post_count`` being latched at
@@ -982,7 +1032,9 @@ Controller outputs, per cycle: ``capture = (PRETRIG or TRIGGERED) & arm_i``;
 Transitions, in priority order:
 
 * TRIGGERED: bus error (``bus_err_i``) -> HALTED; else count complete ->
-  FLUSH (``stop`` sets); else ``arm_i`` low -> FLUSH.
+  FLUSH (``stop`` sets); else ``arm_i`` low -> FLUSH. ``bus_err_i`` is the
+  writer's flag ``bus_err_o``, set at the end of the error response's cycle,
+  so the controller goes to HALTED at the end of the next cycle.
 * FLUSH: bus error -> HALTED; else -> IDLE when the writer is idle and
   either ``ring_size`` is below 8, or the buffer is empty and (``stop`` is
   set or no captured frame is in flight: every channel's ``inflight`` low
@@ -1157,9 +1209,8 @@ default 1, at most PRE_DEPTH) and the input ``push_len_i`` (3 bits);
 * Burst limit: ``limit = min(BURST_LEN, (ring_size - off) / 8, (4096 - addr
   mod 4096) / 8)``. A burst of ``limit`` beats is issued when ``avail >=
   limit``. A burst of ``avail`` beats (``0 < avail < limit``) is issued in
-  FLUSH at once, and otherwise once ``flush_timeout`` cycles have passed with
-  ``avail > 0`` and no burst issued (a counter that clears when a burst issues
-  or ``avail`` is 0; ``flush_timeout = 0``: at once).
+  FLUSH at once, and otherwise once the flush timer has reached
+  ``flush_timeout`` (cycle rules below; ``flush_timeout = 0``: at once).
 * Bursts are issued only in TRIGGERED and FLUSH, only while fewer than
   MAX_OUTSTANDING bursts await their response, and never after a bus error.
   No INCR burst crosses a 4 KB boundary or the ring end.
@@ -1171,6 +1222,26 @@ default 1, at most PRE_DEPTH) and the input ``push_len_i`` (3 bits);
 * The next burst's address and limit are computed in the two cycles after an
   issue, so bursts issue at most every third cycle: no limit at BURST_LEN 16,
   one beat in three cycles at BURST_LEN 1.
+* Issue, cycle rules. A burst *issues* in the cycle at whose end its AWVALID
+  rises (AWVALID then holds until AWREADY). With ``a`` the buffer's
+  ``avail`` less the entries of issued bursts not yet read, as it was in the
+  previous cycle (0 in the cycle after an arm), a burst issues in a cycle in
+  which the controller is in TRIGGERED or FLUSH, ``bus_err_o`` is low and no
+  error response comes, fewer than MAX_OUTSTANDING bursts are issued and
+  unanswered before this cycle (a response frees its place from the next
+  cycle), AWVALID is low, neither of the two cycles before was an issue,
+  ``limit != 0``, and either ``a >= limit`` (``limit`` beats) or ``a > 0``
+  and (FLUSH or ``wait >= flush_timeout``) (``a`` beats). The flush
+  timer ``wait`` (16 bits, saturating, reset 0) clears at the end of a cycle
+  with an arm, an issue or ``a = 0`` and otherwise counts up. So a burst that
+  nothing above holds back has AWVALID high within 2 cycles of becoming due
+  (``avail`` reaching ``limit``, or FLUSH with ``avail > 0``), and in
+  TRIGGERED records that start a wait (``a = 0`` in cycle v, non-zero from
+  cycle v + 1) go out in a short burst with AWVALID from cycle v + 2 +
+  ``flush_timeout`` unless a full burst takes them first. The first W beat
+  of a burst issued in cycle i is presented from cycle i + 3 (two cycles
+  after AWVALID rises) or from the cycle after the previous burst's last
+  beat is accepted, whichever is later.
 * BREADY is high. On an OKAY (or EXOKAY) response the buffer frees the burst's
   entries and ``wr_ptr_o`` becomes ``ring_base + (acknowledged bytes mod
   ring_size)``; when that offset wraps to 0 ``wrap_o`` sets. So memory below
@@ -1179,7 +1250,10 @@ default 1, at most PRE_DEPTH) and the input ``push_len_i`` (3 bits);
 * SLVERR or DECERR: ``bus_err_o`` sets; ``wr_ptr_o`` freezes; no new AW; the
   bursts already issued finish their W beats and responses; the controller
   goes to HALTED. The master stops at a burst boundary.
-* The writer is **idle** when no burst is issued and unanswered.
+* The writer is **idle** in a cycle in which every burst issued in an
+  earlier cycle has had its response in an earlier cycle: idle from the
+  cycle after the response of its last burst (FLUSH can then end at the end
+  of that cycle, and ``busy_o`` falls one cycle later).
 * **Trigger address.** The writer watches the ``trigger`` bit (record bit 55)
   of the beats it sends; the first beat of a capture with that bit set is the
   trigger record. Its byte address is held on ``trig_addr_o``, and
@@ -1297,8 +1371,11 @@ across the trigger, an item dropped whole, the rest of an item discarded
 after an arm), so no proof is vacuous.
 
 Parameters: writer BURST_LEN 4, MAX_OUTSTANDING 2, PTR_W 4; ring PRE_DEPTH 4
-and 32 (the default) at ITEM_MAX 1, and for items PRE_DEPTH 4 at ITEM_MAX 3
-and 4 and PRE_DEPTH 2 at ITEM_MAX 2; channel OVERSAMPLE 8, ACC_W 16;
+and 32 (the default) at ITEM_MAX 1, PRE_DEPTH 1 at ITEM_MAX 1 with DEPTH 16
+(above 2 x PRE_DEPTH, as the capture path sizes it for eight lanes; task
+``prove_depth``, every ring row but the item rows by PDR), and for items
+PRE_DEPTH 4 at ITEM_MAX 3 and 4 and PRE_DEPTH 2 at ITEM_MAX 2; channel
+OVERSAMPLE 8, ACC_W 16;
 controller N_CH 2.
 The proofs hold for these values only. They are taken as representative
 because the logic under proof has no branch on a parameter value: parameters
@@ -1446,19 +1523,29 @@ property                      unit           proof         meaning; RTL assertio
                                                            history: the matcher's ``clear_i`` always comes
                                                            with a change of the active configuration;
                                                            ``a_clear_only_on_change``
-``p_pulse_no_flip``           glitch filter  PDR           from a saturated count, a pulse of at most two
-                                                           tick samples never flips the output;
-                                                           ``a_flip_needs_three``
+``p_pulse_no_flip``           glitch filter  PDR           from a saturated count, a pulse of any length
+                                                           flips the output only when it covers three tick
+                                                           samples and a clock sample before the first of
+                                                           them or after the third;
+                                                           ``a_flip_on_tick_prev`` with
+                                                           ``a_flip_after_tick``
 ``p_flip_needs_three``        glitch filter  PDR           a flip comes on the third tick sample against the
                                                            output level at the earliest;
                                                            ``a_flip_needs_three``
 ============================= ============== ============= ==================================================
 
 The glitch-filter wrapper constrains its input to one pulse against the
-saturated level, sampled on at most two ticks, then the level for good; the
-RTL assertion is the design-side form (a flip comes on the third tick sample
-against the output level since the count last saturated at it, at the
-earliest), which the wrapper proves as well.
+saturated level (the count saturated, no flip waiting, the line at that
+level in the cycle before), of any length in clock samples, then the level
+for good, with the ticks free in every cycle. Since a pulse shorter than two
+tick periods never covers three tick samples and a clock sample beyond them
+(section 4.2), ``p_pulse_no_flip`` gives target 3's filter half for every
+tick period. The RTL assertion ``a_flip_needs_three`` is the design-side
+form (a flip comes on the third tick sample against the output level since
+the count last saturated at it, at the earliest), which the wrapper proves
+as well. Its cover task reaches a two-sample pulse, a flip abandoned after a
+pulse of exactly three tick samples, a flip completed through
+``flip_wait`` and a flip by a pulse that starts off a tick.
 
 11. Targets and how they are measured
 =====================================
@@ -1473,9 +1560,10 @@ T1      ``trig_o`` rises no more than 3 clocks after the        top-level test a
 T2      16x oversampling, 8 data bits, 2 stop bits, sender off  2,000 random frames
         by ±2%: zero byte errors                                per channel and offset
                                                                 (``make test``)
-T3      pulses shorter than two oversample ticks (about         filter and receiver
-        1.08 µs at 115,200 baud) never start a frame and never  unit tests
-        change a data bit                                       (``make test``)
+T3      pulses shorter than two oversample ticks (about         filter, receiver and
+        1.08 µs at 115,200 baud) never start a frame and never  channel unit tests,
+        change a data bit                                       a top-level test
+                                                                (``make test``)
 clock   50 MHz closed on sky130hd, slow and fast corners        ``make pnr``, then
                                                                 ``make netlist``
 ======= ======================================================= =====================
@@ -1649,12 +1737,31 @@ cp_tick_drift                1,000,000 clocks of ticks equal floor(N*inc/2^24)
 cp_tick_drift_acc_w          the drift check at ACC_W 16 and 32
 cp_tick_consecutive          ticks on consecutive cycles
 cp_filter_two_sample_pulse   a two-sample pulse does not flip the filter
-cp_filter_three_sample_pulse a three-sample pulse flips it
+cp_filter_three_sample_pulse a pulse of three tick samples and one clock sample
+                             beyond them flips it
+cp_filter_flip_wait_done     a flip completed through ``flip_wait``: the clock
+                             after the third tick still shows the new level
+cp_filter_flip_abandoned     a flip abandoned: a pulse of exactly three tick
+                             samples, the line back in the cycle after the third
 cp_rx_all_formats            5..9 data bits x none/even/odd x 1/2 stop bits
 cp_rx_false_start            a start dropped at re-qualification
 cp_rx_false_start_edge       real start edge during a false start keeps its timestamp
 cp_rx_glitch_start_under     glitch just under the limit inside the start bit
 cp_rx_glitch_start_over      glitch just over the limit inside the start bit
+cp_rx_start_edge_held        a falling edge in the start bit, before the filtered
+                             start, held off by the edge lock: the frame keeps the
+                             timestamp of its first falling edge
+cp_rx_start_edge_stale       the same with that first edge stale (an arm between it
+                             and the held edge): the frame is dropped whole
+cp_rx_start_edge_early       a falling edge on the clock after the third tick sample
+                             of a high run that began on a clock before its first,
+                             after a false start: the lock releases on that tick
+                             (``high_early``), the frame takes that edge
+cp_rx_t3_pulse               a low pulse on exactly three tick samples, from the
+                             first one's clock to the third one's (the longest
+                             under two ticks): on an idle line no start, in a high
+                             data bit just before its sample the bit reads 1;
+                             also at the top level, at OVERSAMPLE 16 and 8 (T3)
 cp_rx_parity_err             parity error recorded
 cp_rx_framing_err            framing error, first and second stop bit
 cp_rx_framing_resync         last stop bit held low: one record, resync on next start
@@ -1670,6 +1777,12 @@ cp_rx_rate_os8               T2's figure at OVERSAMPLE 8: the largest sender
                              offset each way with 0 errors in 2,000 8N2 frames
 cp_rx_t3_os8                 T3 at OVERSAMPLE 8: a pulse under two ticks at every
                              tick phase of every bit position, 1,040 frames
+cp_rx_late_fix_data          at OVERSAMPLE 8, a data bit whose vote ends in a bare
+                             run on its own tick, settled by the next clock
+                             sample: the bit changes, and it keeps its value
+cp_rx_late_false_start       at OVERSAMPLE 8, a re-qualification settled by the
+                             next clock sample, which is high: a false start one
+                             cycle after the tick
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing

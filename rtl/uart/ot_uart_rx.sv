@@ -114,6 +114,7 @@ module ot_uart_rx
   logic                    stop1_sample;
   logic                    stop2_sample;
   logic                    brk_now;
+  logic                    stop_to_hunt;
   logic                    par_en;
   logic                    par_odd;
   logic      [BitIdxW-1:0] last_bit_idx;
@@ -165,12 +166,6 @@ module ot_uart_rx
     localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
-    // The lead is age - FilterDelay, -2..2 ticks. A negative lead loads tcnt
-    // that many ticks short of a full bit count (OS + lead): START then
-    // counts up through OS-1, wraps to 0 like any bit count and reaches
-    // HALF-1 after HALF - lead ticks, the same as for a lead of 0..2.
-    localparam logic [TcntW-1:0] TcntLeadMax = AgeMax - FilterDelay;
-    localparam logic [TcntW-1:0] TcntLeadWrap = TcntW'(OVERSAMPLE - int'(FilterDelay));
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
     // A bare majority: the minority's count of two, or the majority's three.
     localparam logic [VoteW-1:0] VoteMinority = VoteW'(Votes) - VoteMajority;
@@ -260,18 +255,15 @@ module ot_uart_rx
     assign samp_val = run_unsupported ? !vote_major : vote_major;
     assign samp_late = run_newest;
 
-    // After a flip of the filter the age is at least FilterDelay (three low
-    // tick samples since the start edge); a high run that the filter
-    // rejects but the vote counts can start the frame at once with age 0
-    // or 1, a negative lead.
-    assign start_tcnt = (age_q >= FilterDelay) ? (age_q - FilterDelay) : (TcntLeadWrap + age_q);
+    // A start needs the filter low, which takes three low tick samples since
+    // the start edge that reset the age (a high run the filter passes leaves
+    // its count saturated), so age is at least FilterDelay here and the lead
+    // is 0, 1 or 2 ticks.
+    assign start_tcnt = age_q - FilterDelay;
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_age_range, age_q <= AgeMax)
-    `OT_ASSERT(a_age_at_start,
-               start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
-    `OT_ASSERT(a_tcnt_start,
-               state_q == RX_START |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
+    `OT_ASSERT(a_age_at_start, start_detect |-> age_q >= FilterDelay)
     `OT_ASSERT(a_hist_hold_off_tick,
                !tick_i |=> $stable(hist_q) && $stable(phist_q) && $stable(age_q))
     // Four or five votes of one level always decide; only a bare majority
@@ -286,10 +278,6 @@ module ot_uart_rx
     assign samp_val   = line_i;
     assign samp_late  = 1'b0;
     assign start_tcnt = '0;
-
-`ifndef SYNTHESIS
-    `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
-`endif
   end
 
   assign tick_bit_last = tick_i && (tcnt_q == TcntBitLast);
@@ -310,13 +298,16 @@ module ot_uart_rx
   assign stop2_sample = (state_q == RX_STOP2) && tick_bit_last;
   // A break is a frame of zeros with the stop sample low as well.
   assign brk_now = !any_one_q && !samp_val;
+  // A completed frame hunts again only on a high filtered line: at 8x the
+  // vote can read a stop bit high while a pulse still delays the filter's
+  // rise, and hunting then would start on that low level.
+  assign stop_to_hunt = samp_val && line_i;
 
   // ------------------------------------------------------------ bit timing
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
   // on the sampling tick. It rests at 0 while hunting or waiting for the line,
   // starts the frame at the 8x lead (0 at 16x), and in BREAK_WAIT a low
-  // sample restarts the idle bit time. A negative 8x lead starts START's
-  // count above HALF-1, and it wraps at OS-1 on its way there.
+  // sample restarts the idle bit time.
   assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
@@ -326,7 +317,7 @@ module ot_uart_rx
     end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start) begin
       tcnt_d = '0;
     end else if (tick_i) begin
-      if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
+      if (tick_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
         tcnt_d = '0;
       end else begin
         tcnt_d = tcnt_q + TcntW'(1);
@@ -377,13 +368,13 @@ module ot_uart_rx
           end else if (cfg_i.two_stop) begin
             state_d = RX_STOP2;
           end else begin
-            state_d = samp_val ? RX_HUNT : RX_LINE_WAIT;
+            state_d = stop_to_hunt ? RX_HUNT : RX_LINE_WAIT;
           end
         end
       end
       RX_STOP2: begin
         if (tick_last) begin
-          state_d = samp_val ? RX_HUNT : RX_LINE_WAIT;
+          state_d = stop_to_hunt ? RX_HUNT : RX_LINE_WAIT;
         end
       end
       // One record per break: wait for a full bit time of high line.
@@ -710,6 +701,11 @@ module ot_uart_rx
   `OT_ASSERT(a_state_legal, state_known)
   `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT |-> tcnt_q == '0)
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
+  `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
+  // A completed frame never hunts on a low filtered line.
+  logic stop_last_sample;
+  assign stop_last_sample = (stop1_sample && !brk_now && !cfg_i.two_stop) || stop2_sample;
+  `OT_ASSERT(a_no_hunt_on_low_line, stop_last_sample && !line_i |=> state_q == RX_LINE_WAIT)
   // A frame ending on a low stop sample never leads straight back to HUNT.
   `OT_ASSERT(a_resync_after_framing, done_o && !samp_val && !brk_o |=> state_q == RX_LINE_WAIT)
   `OT_ASSERT(a_bit_idx_range, bit_idx_q <= NbMax - BitIdxW'(1))
