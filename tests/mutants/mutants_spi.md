@@ -47,11 +47,11 @@ build error or a wall-clock time-out is not a kill and fails the target.
 | m13 | rtl/spi/os_cfg_shadow.sv | 34 | `assign adopt            = pend_q && (idle_i \|\| same);` | `assign adopt            = pend_q \|\| (idle_i \|\| same);` | control | test_spi_cfg_shadow:default::test_apply_adopt | killed |
 | m14 | rtl/spi/os_trig_match.sv | 57 | `assign nth_hit  = full_i && (cfg_i.trig_word_n != '0) && (wnum_i == cfg_i.trig_word_n - 1'b1);` | `assign nth_hit  = full_i \|\| (cfg_i.trig_word_n != '0) && (wnum_i == cfg_i.trig_word_n - 1'b1);` | control | test_spi_trig_match:default::test_nth_word | killed |
 | m15 | rtl/spi/os_decoder.sv | 118 | `assign bit_in = in_xfer && samp;` | `assign bit_in = in_xfer \|\| samp;` | control | test_spi_decoder:default::test_decoder_modes_widths | killed |
-| m16 | rtl/spi/os_line_filter.sv | 35 | `cnt_d = cnt_q + 1'b1;` | `cnt_d = cnt_q - 1'b1;` | data | test_spi_line_filter:default::test_line_filter | killed |
+| m16 | rtl/spi/os_line_filter.sv | 38 | `cnt_d = cnt_q + 1'b1;` | `cnt_d = cnt_q - 1'b1;` | data | test_spi_line_filter:default::test_line_filter | killed |
 | m17 | rtl/spi/os_decoder.sv | 244 | `assign count_o      = full ? last_idx : bit_cnt_q - 1'b1;` | `assign count_o      = full ? last_idx : bit_cnt_q + 1'b1;` | data | test_spi_decoder:default::test_decoder_modes_widths | killed |
 | m18 | rtl/spi/os_decoder.sv | 235 | `assign idx_o        = cfg_i.lsb_first ? bit_cnt_q : last_idx - bit_cnt_q;` | `assign idx_o        = cfg_i.lsb_first ? bit_cnt_q : last_idx + bit_cnt_q;` | data | test_spi_decoder:default::test_decoder_modes_widths | killed |
 | m19 | rtl/spi/os_decoder.sv | 197 | `stray_cnt_d = '0;` | `stray_cnt_d = '1;` | data | test_spi_decoder:default::test_decoder_arm_window | killed |
-| m20 | rtl/spi/odeon_spi.sv | 232 | `word         = '0;` | `word         = '1;` | data | test_spi_capture:default::test_capture_path | equivalent (eqy) |
+| m20 | rtl/spi/odeon_spi.sv | 240 | `word         = '0;` | `word         = '1;` | data | test_spi_capture:default::test_capture_path | equivalent (eqy) |
 | m21 | rtl/spi/os_rec_pack.sv | 66 | `first_d = 1'b1;` | `first_d = 1'b0;` | data | test_spi_rec_pack:default::test_layout | killed |
 | m22 | rtl/spi/os_decoder.sv | 143 | `bit_cnt_d = bit_cnt_q + 1'b1;` | `bit_cnt_d = bit_cnt_q - 1'b1;` | data | test_spi_decoder:default::test_decoder_modes_widths | killed |
 | m23 | rtl/spi/os_decoder.sv | 179 | `stale_d = 1'b0;` | `stale_d = 1'b1;` | data | test_spi_decoder:default::test_decoder_modes_widths | killed |
@@ -61,7 +61,7 @@ build error or a wall-clock time-out is not a kill and fails the target.
 | m27 | rtl/spi/os_decoder.sv | 150 | `wnum_d = '0;` | `wnum_d = '1;` | data | test_spi_decoder:default::test_decoder_modes_widths | killed |
 | m28 | rtl/spi/os_trig_match.sv | 63 | `prog_d = '0;` | `prog_d = '1;` | data | test_spi_trig_match:default::test_history_clear | killed |
 | m29 | rtl/spi/os_decoder.sv | 184 | `ts_word_d = ts_i - TsW'(ts_corr);` | `ts_word_d = ts_i + TsW'(ts_corr);` | data | test_spi_decoder:default::test_decoder_timestamp | killed |
-| m30 | rtl/spi/os_line_filter.sv | 28 | `cnt_d = '0;` | `cnt_d = '1;` | data | test_spi_line_filter:default::test_line_filter | killed |
+| m30 | rtl/spi/os_line_filter.sv | 31 | `cnt_d = '0;` | `cnt_d = '1;` | data | test_spi_line_filter:default::test_line_filter | killed |
 
 ## Waivers
 
