@@ -27,6 +27,9 @@ HIGH_TICKS_MAX = 3
 # ts_clear_i is high in the arm cycle and the TsSyncLatency cycles after it.
 TS_CLEAR_CYCLES = TS_SYNC_LATENCY + 1
 IDLE_TICKS_MAX = 4095
+# The 8x start estimate (spec 4.3): lead = min(age, 4) - 2, with the age at
+# least 2 in every HUNT->START cycle.
+LEAD_MIN, LEAD_MAX = 0, 2
 FILTER_MAX = 3
 NEVER = float("inf")
 
@@ -307,6 +310,9 @@ class _RxEngine:
         # (cycle, "parity", value at the tick, settled value) or (cycle,
         # "start", that sample)
         self.late_fixes = []
+        # Completions with the last stop sample 1 on a low filtered line
+        # (spec 4.3, STOP1 and STOP2): LINE_WAIT, not HUNT.
+        self.stop_high_line_low = []
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
         self.adopt_changed = []     # per adoption: the settings changed
@@ -490,9 +496,11 @@ class _RxEngine:
                     lead = min(age, 4) - 2 if self.os == 8 else 0
                     self.starts.append((cycle, lead))
                     if self.os == 8:
-                        # samples placed for the raw start edge (spec 4.3);
-                        # a negative lead wraps the count
-                        tcnt = lead % self.os
+                        # samples placed for the raw start edge (spec 4.3):
+                        # the age is at least 2 here, the lead 0..2
+                        assert LEAD_MIN <= lead <= LEAD_MAX, \
+                            f"8x lead {lead} in the HUNT->START cycle {cycle}"
+                        tcnt = lead
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -514,7 +522,7 @@ class _RxEngine:
                             frame = None
                             new_state = HUNT
                     else:
-                        tcnt = (tcnt + 1) % self.os
+                        tcnt += 1
                 elif tcnt != self.os - 1:
                     if state == BREAK_WAIT and line_now == 0:
                         tcnt = 0
@@ -567,13 +575,13 @@ class _RxEngine:
                     elif cur_cfg.two_stop:
                         new_state = STOP2
                     else:
-                        new_state = HUNT if bv == 1 else LINE_WAIT
+                        new_state = self._after_frame(bv, line_now, cycle)
                         self._complete(frame, cycle)
                 elif state == STOP2:
                     if bv == 0:
                         frame.framing_err = 1
                     tcnt = 0
-                    new_state = HUNT if bv == 1 else LINE_WAIT
+                    new_state = self._after_frame(bv, line_now, cycle)
                     self._complete(frame, cycle)
                 elif state == BREAK_WAIT:
                     # tcnt == OS-1 here: the OS-th consecutive high tick, or low
@@ -662,6 +670,15 @@ class _RxEngine:
         return self.frames
 
     # ------------------------------------------------------------- helpers
+    def _after_frame(self, stop_sample, line_now, cycle):
+        """The state after a completed frame (spec 4.3, STOP1 and STOP2):
+        HUNT only with the last stop sample 1 and the filtered line high; at
+        8x the vote can read a stop bit high while a pulse still delays the
+        filter's rise, and hunting then would start on that low level."""
+        if stop_sample == 1 and line_now == 0:
+            self.stop_high_line_low.append(cycle)
+        return HUNT if stop_sample == 1 and line_now == 1 else LINE_WAIT
+
     @staticmethod
     def _classify(frame, cfg, data, parity_bit, stop_sample):
         """Strobe-cycle classification (spec 4.3, STOP1)."""
@@ -742,6 +759,7 @@ class RxModel:
         self.starts = self.engine.starts
         self.late_fixes = self.engine.late_fixes
         self.line_changes = self.engine.line_changes
+        self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
 
 
@@ -777,6 +795,7 @@ class UartRxModel:
         self.starts = self.engine.starts
         self.late_fixes = self.engine.late_fixes
         self.dropped = self.engine.dropped
+        self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
 
     def idle_at(self, cycle, line_levels=None):
@@ -852,6 +871,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # before its first (high_early); the high_ticks == 3 term would come a
     # cycle later.
     early_releases = []
+    # Completions with the last stop sample 1 on a low filtered line.
+    stop_high_line_low = []
     # Per cycle: the tick and the synchronized line; and the ticks with a
     # low sample right after three high ones that reset no age (no start
     # edge loaded since the last reset: a high run the edge lock kept).
@@ -1013,8 +1034,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 frame.gap = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
                 nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
                 if oversample == 8:
-                    nxt["tcnt"] = (min(regs["age"], 4) - 2) % oversample
-                    starts.append((cycle, min(regs["age"], 4) - 2))
+                    lead = min(regs["age"], 4) - 2
+                    assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
+                    nxt["tcnt"] = lead
+                    starts.append((cycle, lead))
                 else:
                     starts.append((cycle, 0))
         elif state == LINE_WAIT:
@@ -1033,7 +1056,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                         nxt.update(state=HUNT, idle=0)
                         false_starts.append(cycle)
                 else:
-                    nxt["tcnt"] = (tcnt + 1) % oversample
+                    nxt["tcnt"] = tcnt + 1
             elif state == BREAK_WAIT:
                 if not line:
                     nxt["tcnt"] = 0
@@ -1082,7 +1105,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 elif cfg.two_stop:
                     nxt["state"] = STOP2
                 else:
-                    nxt["state"] = HUNT if bv else LINE_WAIT
+                    nxt["state"] = HUNT if bv and line else LINE_WAIT
+                    if bv and not line:
+                        stop_high_line_low.append(cycle)
             elif state == STOP2:
                 frame.framing_err |= int(not bv)
                 frame.line_done_cycle = cycle
@@ -1094,7 +1119,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     frames.append(frame)
                     assert not regs["fv"] or ready_now, "frame register overwritten"
                     nxt["fv"], nxt["freg"] = 1, frame
-                nxt.update(tcnt=0, state=HUNT if bv else LINE_WAIT)
+                nxt.update(tcnt=0, state=HUNT if bv and line else LINE_WAIT)
+                if bv and not line:
+                    stop_high_line_low.append(cycle)
         if flag and state == LINE_WAIT:
             line_wait_pending.append(cycle)
         if adopt_now:
@@ -1116,7 +1143,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      line_wait_pending=line_wait_pending, line_wait_pulses=line_wait_pulses,
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
                      starts=starts, age_resets=age_resets, ticks=ticks_seen, sync=sync_seen,
-                     kept_runs=kept_runs,
+                     kept_runs=kept_runs, stop_high_line_low=stop_high_line_low,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
@@ -1152,6 +1179,9 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
     assert model.adopt_cycles == adopts, (trial, model.adopt_cycles, adopts)
     assert model.engine.starts == trace["starts"], (trial, "starts or leads differ",
                                                     model.engine.starts, trace["starts"])
+    assert model.engine.stop_high_line_low == trace["stop_high_line_low"], (
+        trial, "completions on a low line differ", model.engine.stop_high_line_low,
+        trace["stop_high_line_low"])
     for label, mine_list, ref_list in (("frames", got, want),
                                        ("dropped", model.dropped, want_dropped)):
         assert len(mine_list) == len(ref_list), (trial, label, len(mine_list), len(ref_list))
@@ -1218,8 +1248,9 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
     exercised: LINE_WAIT entered from each stop bit, held for more than a
     bit time, a filtered-out pulse inside it, a falling edge in it that
     edge_lock keeps out of the edge register (an edge loaded in it is
-    counted too), an adoption held off by it, and a good frame right after
-    it."""
+    counted too), an adoption held off by it, a good frame right after
+    it, and LINE_WAIT entered after a last stop sample of 1 on a low
+    filtered line (8x)."""
     states = trace["states"]
     runs, start = [], None
     for cycle, state in enumerate(states):
@@ -1237,6 +1268,7 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
         if following and following[0].good:
             cover["good_frame_after"] += 1
     cover["edge_loaded"] += len(trace["line_wait_edges"])
+    cover["stop_high_line_low"] += len(trace["stop_high_line_low"])
     cover["edge_held"] += len(trace["line_wait_held"])
     cover["adopted_in_line_wait"] += bool(trace["line_wait_pending"])
 
@@ -1720,7 +1752,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
                                  oversample, lambda c: 7 + 5 * c)
         _line_wait_cover(trace, frames, oversample, int(oversample * tick), cover)
     wanted = ("from_STOP1", "from_STOP2", "held_over_a_bit", "pulse_filtered", "edge_held",
-              "adopted_in_line_wait", "good_frame_after")
+              "adopted_in_line_wait", "good_frame_after", "stop_high_line_low")
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"LINE_WAIT paths not exercised: {missing} ({dict(cover)})"
     _self_check.line_wait_cover = dict(cover)

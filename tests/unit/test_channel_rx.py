@@ -266,6 +266,7 @@ class ChannelBench:
         self.model_frames = expected
         self.model_false_starts = model.false_starts
         self.model_starts = model.starts
+        self.model_stop_high_line_low = model.stop_high_line_low
         return expected
 
     def source(self, bits, stop_bits, bit_ns):
@@ -1109,8 +1110,13 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
              if clean_start[index] and frame.start_cycle != starts[index]]
     assert not moved, f"{label}: frames {moved[:6]} did not start where the sweep placed them"
     assert not bench.model_false_starts, f"{label}: the model saw a false start"
+    # Frames whose last stop sample read 1 while a pulse still held the
+    # filtered line low: LINE_WAIT, not HUNT (spec 4.3, STOP1).
+    low_line = [bisect.bisect_right(starts, cycle) - 1 for cycle in bench.model_stop_high_line_low]
     dut._log.info("%s: %d frames as sent and as the model, %d with a start-bit pulse before the "
-                  "start cycle of a clean line", label, len(sent), clean_start.count(False))
+                  "start cycle of a clean line, %d completed with the stop sample 1 on a low "
+                  "filtered line (frames %s)", label, len(sent), clean_start.count(False),
+                  len(low_line), low_line[:8])
     return len(sent), in_frames, on_idle
 
 
