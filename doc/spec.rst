@@ -614,7 +614,9 @@ high long enough for the filter to pass it. In every receiver state:
   cycle with ``sync == 1`` and either ``high_ticks == 3`` or a tick with
   ``high_ticks == 2 && high_early``: a high run over three tick samples and
   one clock more, before the first or after the third, the level the filter
-  passes (section 4.2).
+  passes (section 4.2). It is 0 after every cycle of a disabled channel, which
+  has no ticks to judge a high run by, so the first start edge after an
+  enable is taken.
 * The edge register loads ``ts`` on a falling edge while ``edge_lock`` is 0.
 
 On the HUNT→START cycle the edge register is copied into the frame's

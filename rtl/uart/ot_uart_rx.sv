@@ -622,7 +622,11 @@ module ot_uart_rx
       if (tick_i && sync_i && (high_ticks_q == '0)) begin
         high_early_q <= sync_prev_q;
       end
-      if (edge_load) begin
+      // A disabled channel has no ticks to judge a high run by, so it keeps
+      // the register unlocked: its first start edge once enabled is taken.
+      if (!cfg_i.enable) begin
+        edge_lock_q <= 1'b0;
+      end else if (edge_load) begin
         edge_lock_q <= 1'b1;
       end else if (high_run_passed) begin
         edge_lock_q <= 1'b0;
@@ -750,8 +754,9 @@ module ot_uart_rx
   // The edge register loads only while unlocked, and the lock releases only
   // after a high run of three tick samples and one clock more.
   `OT_ASSERT(a_edge_locked_holds, edge_lock_q |=> $stable(edge_ts_q))
-  `OT_ASSERT(a_edge_load_locks, edge_load |=> edge_lock_q && edge_ts_q == $past(ts_i))
-  `OT_ASSERT(a_edge_lock_release, edge_lock_q && !high_run_passed |=> edge_lock_q)
+  `OT_ASSERT(a_edge_load_locks, edge_load |=> (edge_lock_q || $past(!cfg_i.enable)
+                                ) && edge_ts_q == $past(ts_i))
+  `OT_ASSERT(a_edge_lock_release, edge_lock_q && !high_run_passed && cfg_i.enable |=> edge_lock_q)
   `OT_ASSERT(a_edge_unlock_stays, !edge_lock_q && !edge_load |=> !edge_lock_q)
   `OT_ASSERT(a_high_ticks_low, !sync_i |=> high_ticks_q == '0)
   `OT_ASSERT(a_high_ticks_hold, !tick_i && sync_i |=> $stable(high_ticks_q))
