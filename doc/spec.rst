@@ -537,11 +537,15 @@ five votes, the bare run is the newest one and the clock after it has its
 level, so every sample is the plain majority.
 
 ``bv`` is read only on sample ticks; there it votes the tick sample of that
-cycle and the four before it. ``age`` is at least 2 in every HUNT→START
-cycle (the filter shows low only after three low tick samples since a high
-run it passes, which is what resets ``age``), so ``lead`` is 0, 1 or 2: it
-moves every sample of the frame ``lead`` ticks earlier. With *E* the last
-tick before the HUNT→START cycle (the filter's
+cycle and the four before it. ``age`` is at least 2 in a HUNT→START cycle
+whose start edge followed a high run the filter passes (the filter then
+needs three low tick samples), so ``lead`` is 0, 1 or 2. The first start edge
+after an enable is taken whatever the filter had counted before it (section
+4.4), and the filter may then flip with ``age`` 0 or 1: ``lead`` is -2 or -1,
+``tcnt`` starts at ``8 + lead`` and wraps to 0 on its way to HALF-1, so the
+re-qualification still comes on tick ``4 - lead`` and the samples are placed
+for that edge. ``lead`` moves every sample of the frame ``lead`` ticks
+earlier. With *E* the last tick before the HUNT→START cycle (the filter's
 flip, for a frame that starts at once), the samples are placed for a raw
 start edge at tick ``E - 2 - lead = max(A, E - 4)``, where *A* is the tick of
 the first low tick sample at or after the start edge. *A* is right when a

@@ -166,6 +166,12 @@ module ot_uart_rx
     localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
+    // The lead is age - FilterDelay, -2..2 ticks. A negative lead loads tcnt
+    // that many ticks short of a full bit count (OS + lead): START then
+    // counts up through OS-1, wraps to 0 like any bit count and reaches
+    // HALF-1 after HALF - lead ticks, the same as for a lead of 0..2.
+    localparam logic [TcntW-1:0] TcntLeadMax = AgeMax - FilterDelay;
+    localparam logic [TcntW-1:0] TcntLeadWrap = TcntW'(OVERSAMPLE - int'(FilterDelay));
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
     // A bare majority: the minority's count of two, or the majority's three.
     localparam logic [VoteW-1:0] VoteMinority = VoteW'(Votes) - VoteMajority;
@@ -255,15 +261,19 @@ module ot_uart_rx
     assign samp_val = run_unsupported ? !vote_major : vote_major;
     assign samp_late = run_newest;
 
-    // A start needs the filter low, which takes three low tick samples since
-    // the start edge that reset the age (a high run the filter passes leaves
-    // its count saturated), so age is at least FilterDelay here and the lead
-    // is 0, 1 or 2 ticks.
-    assign start_tcnt = age_q - FilterDelay;
+    // After a high run the filter passes, its flip takes three low tick
+    // samples from the start edge, so the age is at least FilterDelay. The
+    // first start edge after an enable is taken whatever the filter had
+    // counted before it, and a start can then come at age 0 or 1: a negative
+    // lead places the samples for that edge.
+    assign start_tcnt = (age_q >= FilterDelay) ? (age_q - FilterDelay) : (TcntLeadWrap + age_q);
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_age_range, age_q <= AgeMax)
-    `OT_ASSERT(a_age_at_start, start_detect |-> age_q >= FilterDelay)
+    `OT_ASSERT(a_age_at_start,
+               start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
+    `OT_ASSERT(a_tcnt_start,
+               state_q == RX_START |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
     `OT_ASSERT(a_hist_hold_off_tick,
                !tick_i |=> $stable(hist_q) && $stable(phist_q) && $stable(age_q))
     // Four or five votes of one level always decide; only a bare majority
@@ -278,6 +288,10 @@ module ot_uart_rx
     assign samp_val   = line_i;
     assign samp_late  = 1'b0;
     assign start_tcnt = '0;
+
+`ifndef SYNTHESIS
+    `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
+`endif
   end
 
   assign tick_bit_last = tick_i && (tcnt_q == TcntBitLast);
@@ -307,7 +321,8 @@ module ot_uart_rx
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
   // on the sampling tick. It rests at 0 while hunting or waiting for the line,
   // starts the frame at the 8x lead (0 at 16x), and in BREAK_WAIT a low
-  // sample restarts the idle bit time.
+  // sample restarts the idle bit time. A negative 8x lead starts START's
+  // count above HALF-1, and it wraps at OS-1 on its way there.
   assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
@@ -317,7 +332,7 @@ module ot_uart_rx
     end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start) begin
       tcnt_d = '0;
     end else if (tick_i) begin
-      if (tick_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
+      if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
         tcnt_d = '0;
       end else begin
         tcnt_d = tcnt_q + TcntW'(1);
@@ -705,7 +720,6 @@ module ot_uart_rx
   `OT_ASSERT(a_state_legal, state_known)
   `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT |-> tcnt_q == '0)
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
-  `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
   // A completed frame never hunts on a low filtered line.
   logic stop_last_sample;
   assign stop_last_sample = (stop1_sample && !brk_now && !cfg_i.two_stop) || stop2_sample;

@@ -438,12 +438,16 @@ class _RxEngine:
             # tick sample of a run that began on a clock before the first); a
             # cycle with sync low clears high_ticks, a tick counts it up, and
             # the run's first tick sample loads high_early with the clock
-            # sample before it.
+            # sample before it. A disabled channel has no ticks to judge a
+            # high run by: the lock is 0 after each of its cycles, so the
+            # first start edge after an enable is taken.
             edge_load = sync_fall and not edge_lock
             run_passed = sync_now == 1 and (
                 high_ticks == HIGH_TICKS_MAX
                 or (tick and high_ticks == HIGH_TICKS_MAX - 1 and high_early))
-            if edge_load:
+            if not cur_cfg.enable:
+                new_lock = 0
+            elif edge_load:
                 new_lock = 1
             elif run_passed:
                 new_lock = 0
@@ -856,7 +860,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=4, enew=0, fix=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
-                high=HIGH_TICKS_MAX, early=1, lock=0)
+                high=HIGH_TICKS_MAX, early=1, lock=0, tick_lock=0)
     clears = set(ts_clear)
     valid_trace, taken, discarded, start_loads, false_starts = [], [], [], [], []
     # (HUNT->START cycle, lead), and the ticks that reset the 8x age
@@ -871,6 +875,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # before its first (high_early); the high_ticks == 3 term would come a
     # cycle later.
     early_releases = []
+    # Edge loads that a lock judged by high runs alone would have kept out:
+    # (cycle, enable), let in by the disabled cycles before them.
+    unlocked_loads = []
     # Completions with the last stop sample 1 on a low filtered line.
     stop_high_line_low = []
     # Per cycle: the tick and the synchronized line; and the ticks with a
@@ -989,21 +996,35 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         nxt["cnt"], nxt["line"] = cnt, line_q
         # Start edge (spec 4.4): high counts tick samples of the high run of
         # sync, early tells that run began before its first tick sample, lock
-        # holds off loads from a load until that run passes.
+        # holds off loads from a load until that run passes, and is 0 after
+        # every cycle of a disabled channel. tick_lock is the lock judged by
+        # high runs alone, for the self-check's count of the loads that only
+        # the disabled cycles let in.
+        fall = regs["sync"] == 0 and regs["sync_prev"] == 1
+        run_passed = regs["sync"] and (
+            regs["high"] == HIGH_TICKS_MAX
+            or (tick and regs["high"] == HIGH_TICKS_MAX - 1 and regs["early"]))
         if not regs["sync"]:
             nxt["high"] = 0
         elif tick:
             nxt["high"] = min(regs["high"] + 1, HIGH_TICKS_MAX)
         if tick and regs["sync"] and regs["high"] == 0:
             nxt["early"] = regs["sync_prev"]
-        if regs["sync"] and regs["high"] == HIGH_TICKS_MAX:
+        if run_passed:
             nxt["lock"] = 0
-        elif regs["sync"] and tick and regs["high"] == HIGH_TICKS_MAX - 1 and regs["early"]:
-            nxt["lock"] = 0
-            if regs["lock"]:
+            if regs["lock"] and regs["high"] != HIGH_TICKS_MAX:
                 early_releases.append(cycle)
-        if regs["sync"] == 0 and regs["sync_prev"] == 1 and not regs["lock"]:
+        if fall and not regs["lock"]:
             nxt["lock"] = 1
+        if not cfg.enable:
+            nxt["lock"] = 0
+        if fall and not regs["tick_lock"]:
+            nxt["tick_lock"] = 1
+        elif run_passed:
+            nxt["tick_lock"] = 0
+        if fall and not regs["lock"] and regs["tick_lock"]:
+            unlocked_loads.append((cycle, int(bool(cfg.enable))))
+        if fall and not regs["lock"]:
             nxt["edge"] = ts_of(cycle) % (1 << TS_W)
             nxt["estale"] = int(clear)
             nxt["ecyc"] = cycle
@@ -1014,7 +1035,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 line_wait_edges.append(cycle)
         else:
             nxt["estale"] = int(regs["estale"] or clear)
-            if regs["sync"] == 0 and regs["sync_prev"] == 1 and state == LINE_WAIT:
+            if fall and state == LINE_WAIT:
                 line_wait_held.append(cycle)
         if state == LINE_WAIT and regs["sync"] == 1 and regs["sync_prev"] == 0:
             line_wait_pulses.append(cycle)
@@ -1135,7 +1156,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     "tcnt", "bit", "data",
                     "par",
                     "idle", "edge", "estale", "fstale", "dd", "ecyc", "fv", "freg",
-                    "high", "early", "lock"):
+                    "high", "early", "lock", "tick_lock"):
             regs[key] = nxt[key]
     if trace is not None:
         trace.update(states=states, line_wait_edges=line_wait_edges,
@@ -1144,6 +1165,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
                      starts=starts, age_resets=age_resets, ticks=ticks_seen, sync=sync_seen,
                      kept_runs=kept_runs, stop_high_line_low=stop_high_line_low,
+                     unlocked_loads=unlocked_loads,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
@@ -1336,6 +1358,151 @@ def _start_edge_trial(rng):
         hold(1, oversample * (1 + cfg.two_stop) + rng.randint(0, 3 * oversample))
     end = ticks[pos] + 4 * int(period * oversample)
     return oversample, pend, transitions, end, runs
+
+
+# Disabled phases of the disabled-edge streams (spec 2.1, 3, 4.4): the reset
+# configuration (no ticks), an enable with a zero increment (adopts as
+# disabled, no ticks), and enable 0 with the increment kept (the generator
+# runs whatever enable is).
+DISABLED_KINDS = ("reset", "zero_inc", "enable_0")
+
+
+def _disabled_edge_trial(rng):
+    """Episodes of a channel that is disabled while its line carries falling
+    edges, then enabled, with a frame whose start edge comes after 0, 1 or 2
+    high tick samples: after the first ticks of the enable when the disabled
+    channel has none, after the end of a low pulse under two ticks when it
+    has ticks. An arm between the last disabled edge and that start edge
+    where there is room. Returns (oversample, pending copies, rx_i
+    transitions, end cycle, arm cycles, [(kind, enable adoption cycle, cycle
+    in which sync_i falls for the frame, high tick samples before it, armed,
+    frame data)])."""
+    from model.ot_types import ChCfg
+    oversample = rng.choice([8, 16])
+    cfg = ChCfg(enable=1, data_bits=8, idle_gap=rng.choice([0, 1]),
+                baud_inc=rng.choice([1 << 23, 6_000_001, 4_000_000, 3_000_000]))
+    period = (1 << ACC_W) / cfg.baud_inc
+    pend, levels, arms, plan = [], [], [], []
+    schedule = []               # (cycle, baud_inc) from adoption + 1, as in spec 2.3
+    cycle = rng.randint(5, 30)
+    episodes = rng.randint(1, 3)
+
+    def ticks_until(horizon):
+        return tick_cycles(schedule, horizon)
+
+    for episode in range(episodes):
+        kind = rng.choice(DISABLED_KINDS if episode else DISABLED_KINDS[:2])
+        if episode or kind != "reset":
+            off = {"reset": ChCfg(),
+                   "zero_inc": ChCfg(enable=1, baud_inc=rng.choice([0, 1 << 31])),
+                   "enable_0": copy.deepcopy(cfg)}[kind]
+            if kind == "enable_0":
+                off.enable = 0
+            pend.append((cycle, off))
+            schedule.append((cycle + 1, clamp_ch_cfg(off).baud_inc))
+            cycle += rng.randint(2, 20)
+        horizon = cycle + int(40 * oversample * period) + 4000
+        ticks = ticks_until(horizon)
+        if kind == "enable_0":
+            # Low pulses of zero to two tick samples, high runs of four tick
+            # samples and more between them: the filter never flips. The
+            # last one has no more low tick samples than the high ones
+            # before the start edge, so that the filter's count is
+            # saturated again at that edge (spec 4.3, the 8x lead).
+            for _ in range(rng.randint(1, 4)):
+                low_samples = rng.randint(0, 2)
+                index = bisect_right(ticks, cycle) + rng.randint(4, 12)
+                if low_samples:
+                    fall = rng.randint(ticks[index - 1] + 1, ticks[index])
+                    rise = rng.randint(ticks[index + low_samples - 1] + 1,
+                                       ticks[index + low_samples])
+                else:
+                    fall = rng.randint(ticks[index - 1] + 1, ticks[index] - 1)
+                    rise = rng.randint(fall + 1, ticks[index])
+                levels += [(fall, 0), (rise, 1)]
+                cycle = rise
+            last_fall, rise = levels[-2][0], levels[-1][0]
+            first = bisect_right(ticks, rise - 1)       # first high tick sample
+            # no room for none when that sample is the rise's own clock
+            high = rng.randint(max(low_samples, 0 if ticks[first] > rise else 1), 2)
+            low_end = max(ticks[first + high - 1], rise) if high else rise
+            start = rng.randint(low_end + 1, ticks[first + high])
+            enable_at = rng.randint(rise, start - 1)
+        else:
+            # Any traffic: the filter has no ticks to move on.
+            for _ in range(rng.randint(1, 6)):
+                fall = cycle + rng.choice([1, 2, 3, 5, 20, 80])
+                rise = fall + rng.choice([1, 2, 3, 5, 20, 80, 300])
+                levels += [(fall, 0), (rise, 1)]
+                cycle = rise
+            last_fall, rise = levels[-2][0], levels[-1][0]
+            enable_at = rise + rng.choice([1, 2, 6, 12, 40])
+            schedule.append((enable_at + 1, cfg.baud_inc))
+            ticks = ticks_until(horizon)
+            first = bisect_right(ticks, enable_at)
+            high = rng.randint(0, 2)
+            start = rng.randint((ticks[first + high - 1] if high else enable_at) + 1,
+                                ticks[first + high])
+        if kind == "enable_0":
+            schedule.append((enable_at + 1, cfg.baud_inc))
+            ticks = ticks_until(horizon)
+        pend.append((enable_at, copy.deepcopy(cfg)))
+        armed = start - last_fall >= 6 and rng.random() < 0.7
+        if armed:
+            arms.append(rng.randint(last_fall + 1, start - 3))
+        # The frame, its bit edges between the same two ticks as in the
+        # start bit, then idle for two to four bit times.
+        pos = bisect_right(ticks, start - 1)           # first low tick sample
+        lag = ticks[pos] - start
+        data = rng.getrandbits(8)
+        levels.append((start, 0))
+        for bit in range(1, 10):
+            level = (data >> (bit - 1)) & 1 if bit < 9 else 1
+            index = pos + oversample * bit
+            levels.append((max(ticks[index] - lag, ticks[index - 1] + 1), level))
+        plan.append((kind, enable_at, start, high, armed, data))
+        cycle = ticks[pos + oversample * (10 + rng.randint(2, 4))]
+    levels = normalize(levels)
+    return oversample, pend, [(c - 1, level) for c, level in levels], cycle, arms, plan
+
+
+def _disabled_edge_check(count=120):
+    """Disabled-edge streams (_disabled_edge_trial): the event model against
+    the per-clock simulation, every frame as sent with the timestamp of its
+    own start edge, kept across the arm before it; that start edge is one a
+    lock judged by high runs alone would have kept out, and so are edges
+    loaded while disabled. Must exercise every disabled kind, 0 to 2 high
+    tick samples, both rates, and an arm. Returns the counts."""
+    import random
+    from collections import Counter
+    rng = random.Random("rx-model-self-check-disabled-edge")
+    cover = Counter()
+    for trial in range(count):
+        oversample, pend, transitions, end, arms, plan = _disabled_edge_trial(rng)
+        model = RxModel(oversample)
+        for item in pend:
+            model.set_cfg(*item)
+        ts_of = lambda c: 9 + 5 * c  # noqa: E731  distinct value per cycle
+        trace, frames = _compare(f"disabled edge {trial}", model, pend, transitions, end,
+                                 oversample, ts_of, arm_cycles=arms)
+        assert model.adopt_cycles == [c for c, _ in pend], (trial, model.adopt_cycles, pend)
+        assert not model.dropped, (trial, "frames dropped", model.dropped)
+        got = [(f.edge_cycle, f.ts, f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
+        want = [(start, ts_of(start), data, 0, 0, 0) for _, _, start, _, _, data in plan]
+        assert got == want, (trial, plan, got)
+        unlocked = dict(trace["unlocked_loads"])
+        for kind, enable_at, start, high, armed, _ in plan:
+            assert unlocked.get(start) == 1, (trial, "start edge not one a lock kept out",
+                                              kind, start, trace["unlocked_loads"])
+            cover[kind] += 1
+            cover[f"high_{high}_os{oversample}"] += 1
+            cover["armed_kept"] += armed
+        cover["disabled_loads_let_in"] += sum(1 for _, enable in unlocked.items() if not enable)
+    wanted = list(DISABLED_KINDS) + ["armed_kept", "disabled_loads_let_in"] + [
+        f"high_{high}_os{os}" for high in range(3) for os in (8, 16)]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"disabled-edge cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
 
 
 def _lead_oracle(trace):
@@ -1706,8 +1873,10 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     """Event model against the per-clock simulation on random short streams,
     then on streams aimed at LINE_WAIT (framing errors with long low stop
     bits), then on streams aimed at the start-edge lock (high runs of three
-    tick samples after a false start); the second set must exercise every
-    LINE_WAIT path, the third every release case of the lock."""
+    tick samples after a false start), then on streams with falling edges
+    while the channel is disabled and a start edge soon after the enable;
+    the second set must exercise every LINE_WAIT path, the third every
+    release case of the lock, the fourth every disabled kind."""
     import random
     from collections import Counter
     from model.ot_types import ChCfg, baud_inc_for
@@ -1787,6 +1956,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     assert not edge_cover["early_held_os8"] and not edge_cover["early_held_os16"], \
         f"a high run from the clock before its first tick sample held the lock ({edge_cover})"
     _self_check.start_edge_cover = dict(edge_cover)
+    _self_check.disabled_edge_cover = _disabled_edge_check()
     _clear_check()
     _self_check.clear_cover = _clear_check.cover
     _self_check.start_estimate_cover = _start_estimate_check()
@@ -1828,4 +1998,5 @@ if __name__ == "__main__":
           f"{_self_check.adopt_cover}), and the LINE_WAIT streams: "
           f"{_self_check.line_wait_cover}, the start-edge streams: "
           f"{_self_check.start_edge_cover}, the ts_clear streams: {_self_check.clear_cover}, "
-          f"and the start-estimate streams: {_self_check.start_estimate_cover}")
+          f"the start-estimate streams: {_self_check.start_estimate_cover}, and the "
+          f"disabled-edge streams: {_self_check.disabled_edge_cover}")

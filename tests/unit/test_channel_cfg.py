@@ -922,3 +922,76 @@ async def test_capture_and_inflight(dut):
     assert kept, "no two-stop frame saw capture fall between its stop bits"
     dut._log.info("cover: cp_rx_capt")
     dut._log.info("cover: cp_rx_inflight")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_first_edge_after_enable(dut):
+    """The first start edge after an enable (spec 4.4, 2.1): a channel with no
+    ticks (the reset configuration from reset, later the reset configuration
+    again or an enable with a zero increment, both disabled) sees falling
+    edges on rx_i, then an arm, then an enable and a frame whose start edge
+    comes 0 to about 4 ticks after the enable's first tick, one clock later
+    per round. edge_lock is 0 after every disabled cycle, so every frame is
+    kept and its timestamp is its own start edge, not an edge of the
+    disabled traffic made stale by the arm. Against the model, the bytes
+    sent and the rx_i fall of each frame; the rounds must put 0, 1 and 2
+    high tick samples before the start edge.
+    """
+    from model.rx_model import tick_cycles
+
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.cycles(3)
+    enabled = ch_cfg()
+    tick_period = (1 << ACC_W) / BAUD_INC
+    offsets = range(0, int(4 * tick_period) + 4)
+    rounds = []     # (enable apply cycle, first rx_i edge of the frame's send, data)
+    for offset in offsets:
+        if offset:
+            await bench.apply(ChCfg() if offset % 2 else ch_cfg(baud_inc=0))
+            await bench.cycles(5)
+        # Disabled traffic: bit-time levels, then pulses of one to three clocks.
+        await bench.send_levels([0, 1, 0, 0, 1, 0, 1, 1, 0, 1])
+        for width in (1, 3, 2):
+            dut.rx_i.value = 0
+            await bench.cycles(width)
+            dut.rx_i.value = 1
+            await bench.cycles(17)
+        bench.arm_in(5)
+        await bench.cycles(12)
+        # The enable is taken at the next rising edge; the frame's start
+        # bit is driven offset + 1 falling edges later.
+        bench.apply_queue.append(copy.deepcopy(enabled))
+        await bench.cycles(offset)
+        data = (0x35 + 29 * offset) & 0xFF
+        sent_from = bench.cycle + 1
+        await bench.send_levels([0] + [(data >> bit) & 1 for bit in range(8)] + [1])
+        rounds.append((bench.apply_cycles[-1], sent_from, data))
+        await bench.idle(2)
+    frames, model = await bench.finish_and_check("first edge after enable")
+    sent = [data for _, _, data in rounds]
+    assert [f.data for _, f in bench.frames] == sent, (
+        f"records {[hex(f.data) for _, f in bench.frames]}, sent {[hex(d) for d in sent]}")
+    assert not model.dropped, f"model: frames dropped {model.dropped}"
+    # The increment of each adopted copy from the cycle after its adoption.
+    schedule = []
+    for cycle in model.adopt_cycles:
+        cfg = [c for pending_from, c in bench.cfg_log if pending_from <= cycle][-1]
+        schedule.append((cycle + 1, clamp_ch_cfg(cfg, ACC_W).baud_inc))
+    ticks = tick_cycles(schedule, bench.cycle, acc_w=ACC_W)
+    falls = [cycle for cycle, level in bench.transitions() if level == 0]
+    highs = []
+    for (applied, sent_from, data), (_, got) in zip(rounds, bench.frames):
+        adopted = applied + 1
+        assert adopted in model.adopt_cycles, f"enable applied in cycle {applied} not adopted"
+        fall = min(c for c in falls if c >= sent_from)
+        # sync_i falls one cycle after rx_i is sampled low; ts_i is cycle + 1
+        sync_fall = fall + 1
+        assert got.ts == sync_fall + 1, (
+            f"frame {data:#x}: ts {got.ts}, its start edge has {sync_fall + 1} "
+            f"(enable adopted in cycle {adopted})")
+        highs.append(sum(1 for t in ticks if adopted < t < sync_fall))
+    dut._log.info("first edge after enable: high tick samples before each start edge %s",
+                  highs)
+    for count in (0, 1, 2):
+        assert count in highs, f"no start edge after {count} high tick samples: {highs}"
