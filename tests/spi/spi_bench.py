@@ -340,8 +340,19 @@ class SpiBench(CaptureMemory):
 
     # ------------------------------------------------------------ stimulus
     async def apply(self, bus, glb):
+        await FallingEdge(self.dut.clk_i)
+        await self._apply_now(bus, glb)
+
+    async def apply_in(self, cycle, bus, glb):
+        """cfg_apply_i high in exactly this cycle."""
+        while self.cycle_now() < cycle:
+            await FallingEdge(self.dut.clk_i)
+        assert self.cycle_now() == cycle, "bench: the apply cycle passed"
+        await self._apply_now(bus, glb)
+
+    async def _apply_now(self, bus, glb):
+        """cfg_apply_i high in the cycle that this falling edge is in."""
         dut = self.dut
-        await FallingEdge(dut.clk_i)
         dut.bus_cfg_i.value = bus.flat()
         dut.glb_cfg_i.value = glb.pack()
         dut.cfg_apply_i.value = 1

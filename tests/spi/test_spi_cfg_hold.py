@@ -13,7 +13,7 @@ BUILD = {
 }
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles
 
 from spi_bench import (BusCfg, GlbCfg, SpiBench, SpiRecord, mode0_transfer, sample_cycle,
                        split_words, word_value)
@@ -39,20 +39,6 @@ def phase_ns(filter_len, extra):
 def skew_range(half):
     """Legal clock-to-data skew for a phase of half ns (spec 8), both ends in."""
     return -(half - PERIOD_NS - MARGIN_NS), half - MARGIN_NS
-
-
-async def apply_in(bench, cycle, bus, glb):
-    """cfg_apply_i high in exactly this cycle."""
-    dut = bench.dut
-    while bench.cycle_now() < cycle:
-        await FallingEdge(dut.clk_i)
-    assert bench.cycle_now() == cycle, "bench: the apply cycle passed"
-    dut.bus_cfg_i.value = bus.flat()
-    dut.glb_cfg_i.value = glb.pack()
-    dut.cfg_apply_i.value = 1
-    bench.apply_log.append((cycle, bus.copy(), GlbCfg(**vars(glb))))
-    await FallingEdge(dut.clk_i)
-    dut.cfg_apply_i.value = 0
 
 
 def memory_records(bench, glb):
@@ -121,7 +107,7 @@ async def test_shrink_inside_filter(dut):
                                       skew=skew)
     wave.t = t_rel2 + 400
     task = cocotb.start_soon(bench.play(wave))
-    await apply_in(bench, s + 3, BusCfg(filter_len=2, **common), glb)
+    await bench.apply_in(s + 3, BusCfg(filter_len=2, **common), glb)
     await task
     await ClockCycles(dut.clk_i, 40)
     await bench.disarm_and_drain()
@@ -189,7 +175,7 @@ async def placement_case(bench, glb, len_old, len_new, mode, width, lsb_first, o
     apply_at = sample_cycle(bench, t_cs) + offset
     assert apply_at > bench.cycle_now() + 1, "bench: the apply comes too early"
     task = cocotb.start_soon(bench.play(wave))
-    await apply_in(bench, apply_at, new, glb)
+    await bench.apply_in(apply_at, new, glb)
     await task
     await ClockCycles(dut.clk_i, 2 * max(len_old, len_new) + 8)
     return sent

@@ -896,15 +896,7 @@ async def ts_order_case(bench, index, len_old, len_new, mode, gap, r_cs, r_sclk,
     firsts.append(last_samples[0])
     task = cocotb.start_soon(bench.play(wave))
     apply_at = k + apply_delay
-    while bench.cycle_now() < apply_at:
-        await FallingEdge(dut.clk_i)
-    assert bench.cycle_now() == apply_at, "bench: the apply cycle passed"
-    dut.bus_cfg_i.value = new.flat()
-    dut.glb_cfg_i.value = glb.pack()
-    dut.cfg_apply_i.value = 1
-    bench.apply_log.append((apply_at, new.copy(), GlbCfg(**vars(glb))))
-    await FallingEdge(dut.clk_i)
-    dut.cfg_apply_i.value = 0
+    await bench.apply_in(apply_at, new, glb)
     await task
     await ClockCycles(dut.clk_i, 20)
     await bench.disarm_and_drain()
