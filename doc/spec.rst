@@ -1789,6 +1789,10 @@ cp_rx_late_fix_data          at OVERSAMPLE 8, a data bit whose vote ends in a ba
 cp_rx_late_false_start       at OVERSAMPLE 8, a re-qualification settled by the
                              next clock sample, which is high: a false start one
                              cycle after the tick
+cp_rx_negative_lead          at OVERSAMPLE 8, a start with ``age`` 0 or 1 (the
+                             first start edge after an enable, on a line low
+                             before it): ``tcnt`` starts at 8 + lead and wraps
+                             to 0, the frame is received as sent
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing

@@ -60,6 +60,9 @@ module ot_uart_rx_cover
   localparam int unsigned CountW = 6;
   // high_ticks in the third tick cycle of a high run, before it counts it.
   localparam logic [RunW-1:0] HighTicksAtThird = RunW'(2);
+  // START counts up to HALF-1 from a start at a lead of 0 or more; from
+  // OVERSAMPLE + lead, at or above HALF, after a negative 8x lead.
+  localparam logic [$clog2(OVERSAMPLE)-1:0] TcntHalf = ($clog2(OVERSAMPLE))'(Half);
 
   // A start edge latched while the receiver was in START, whose START then
   // ended as a false start: the next start takes that edge's timestamp.
@@ -96,6 +99,8 @@ module ot_uart_rx_cover
   // value loaded in the cycle after such a release.
   logic              early_release_q;
   logic              early_edge_q;
+  // The last cycle was a HUNT->START cycle.
+  logic              started_q;
 
   assign rise = sync_i && !sync_prev_q;
   assign fall = !sync_i && sync_prev_q;
@@ -113,6 +118,7 @@ module ot_uart_rx_cover
       held_fall_q        <= 1'b0;
       early_release_q    <= 1'b0;
       early_edge_q       <= 1'b0;
+      started_q          <= 1'b0;
       fall_on_tick_q     <= 1'b0;
       low_ticks_q        <= '0;
       tick_prev_q        <= 1'b0;
@@ -129,6 +135,7 @@ module ot_uart_rx_cover
         early_edge_q <= early_release_q;
       end
       tick_prev_q <= tick_i;
+      started_q   <= start_detect;
       if (fall) begin
         fall_on_tick_q <= tick_i;
         low_ticks_q    <= RunW'(tick_i);
@@ -319,6 +326,12 @@ module ot_uart_rx_cover
   // start one cycle after the tick.
   cp_rx_late_false_start :
   cover property (@(posedge clk_i) disable iff (!rst_ni) late_false_start);
+  // At 8x a frame started with its raw start edge 0 or 1 tick old (the
+  // first start edge after an enable, the filter's count short of
+  // saturation): a negative lead, tcnt loaded at OVERSAMPLE + lead.
+  cp_rx_negative_lead :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) started_q && in_start
+                  && tcnt_q >= TcntHalf);
   if (1) begin : g_in_frame
     cp_reset_in_operation :
     cover property (@(negedge rst_ni) $time > 0 && in_frame);

@@ -27,9 +27,13 @@ HIGH_TICKS_MAX = 3
 # ts_clear_i is high in the arm cycle and the TsSyncLatency cycles after it.
 TS_CLEAR_CYCLES = TS_SYNC_LATENCY + 1
 IDLE_TICKS_MAX = 4095
-# The 8x start estimate (spec 4.3): lead = min(age, 4) - 2, with the age at
-# least 2 in every HUNT->START cycle.
-LEAD_MIN, LEAD_MAX = 0, 2
+# The 8x start estimate (spec 4.3): lead = min(age, 4) - 2. The age is at
+# least 2 in a HUNT->START cycle whose start edge followed a high run the
+# filter passes; the first start edge after an enable can come with the
+# filter's count short of saturation, and then at age 0 or 1. A negative lead
+# starts tcnt at OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0
+# on its way to HALF-1.
+LEAD_MIN, LEAD_MAX = -2, 2
 FILTER_MAX = 3
 NEVER = float("inf")
 
@@ -501,10 +505,10 @@ class _RxEngine:
                     self.starts.append((cycle, lead))
                     if self.os == 8:
                         # samples placed for the raw start edge (spec 4.3):
-                        # the age is at least 2 here, the lead 0..2
+                        # a negative lead starts tcnt a full bit count short
                         assert LEAD_MIN <= lead <= LEAD_MAX, \
                             f"8x lead {lead} in the HUNT->START cycle {cycle}"
-                        tcnt = lead
+                        tcnt = lead % self.os
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -526,7 +530,8 @@ class _RxEngine:
                             frame = None
                             new_state = HUNT
                     else:
-                        tcnt += 1
+                        # wraps at OVERSAMPLE-1 after a negative 8x lead
+                        tcnt = (tcnt + 1) % self.os
                 elif tcnt != self.os - 1:
                     if state == BREAK_WAIT and line_now == 0:
                         tcnt = 0
@@ -1057,7 +1062,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 if oversample == 8:
                     lead = min(regs["age"], 4) - 2
                     assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
-                    nxt["tcnt"] = lead
+                    # tcnt = 8 + lead for a negative lead
+                    nxt["tcnt"] = oversample + lead if lead < 0 else lead
                     starts.append((cycle, lead))
                 else:
                     starts.append((cycle, 0))
@@ -1077,7 +1083,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                         nxt.update(state=HUNT, idle=0)
                         false_starts.append(cycle)
                 else:
-                    nxt["tcnt"] = tcnt + 1
+                    # from OS-1 on to 0 (a negative 8x lead)
+                    nxt["tcnt"] = 0 if tcnt == oversample - 1 else tcnt + 1
             elif state == BREAK_WAIT:
                 if not line:
                     nxt["tcnt"] = 0
@@ -1371,12 +1378,17 @@ def _disabled_edge_trial(rng):
     """Episodes of a channel that is disabled while its line carries falling
     edges, then enabled, with a frame whose start edge comes after 0, 1 or 2
     high tick samples: after the first ticks of the enable when the disabled
-    channel has none, after the end of a low pulse under two ticks when it
-    has ticks. An arm between the last disabled edge and that start edge
-    where there is room. Returns (oversample, pending copies, rx_i
-    transitions, end cycle, arm cycles, [(kind, enable adoption cycle, cycle
-    in which sync_i falls for the frame, high tick samples before it, armed,
-    frame data)])."""
+    channel has none (sometimes with the line still low for one or two tick
+    samples after the enable, then high for under three), after the end of
+    a low pulse under two ticks when it has ticks. With fewer high tick
+    samples before the start edge than low ones before them, the filter's
+    count is short of saturation there and the filter flips on the first or
+    second low tick sample of the start bit (spec 4.3, a negative 8x lead).
+    An arm between the last disabled edge and that start edge where there
+    is room. Returns (oversample, pending copies, rx_i transitions, end
+    cycle, arm cycles, [(kind, enable adoption cycle, cycle in which sync_i
+    falls for the frame, high tick samples before it, armed, frame data, low
+    tick samples before those high ones, low at the enable)])."""
     from model.ot_types import ChCfg
     oversample = rng.choice([8, 16])
     cfg = ChCfg(enable=1, data_bits=8, idle_gap=rng.choice([0, 1]),
@@ -1406,9 +1418,9 @@ def _disabled_edge_trial(rng):
         if kind == "enable_0":
             # Low pulses of zero to two tick samples, high runs of four tick
             # samples and more between them: the filter never flips. The
-            # last one has no more low tick samples than the high ones
-            # before the start edge, so that the filter's count is
-            # saturated again at that edge (spec 4.3, the 8x lead).
+            # high tick samples after the last one may be fewer than its low
+            # ones, leaving the filter's count short of saturation at the
+            # start edge.
             for _ in range(rng.randint(1, 4)):
                 low_samples = rng.randint(0, 2)
                 index = bisect_right(ticks, cycle) + rng.randint(4, 12)
@@ -1424,10 +1436,11 @@ def _disabled_edge_trial(rng):
             last_fall, rise = levels[-2][0], levels[-1][0]
             first = bisect_right(ticks, rise - 1)       # first high tick sample
             # no room for none when that sample is the rise's own clock
-            high = rng.randint(max(low_samples, 0 if ticks[first] > rise else 1), 2)
+            high = rng.randint(0 if ticks[first] > rise else 1, 2)
             low_end = max(ticks[first + high - 1], rise) if high else rise
             start = rng.randint(low_end + 1, ticks[first + high])
             enable_at = rng.randint(rise, start - 1)
+            low_at_enable = False
         else:
             # Any traffic: the filter has no ticks to move on.
             for _ in range(rng.randint(1, 6)):
@@ -1436,13 +1449,31 @@ def _disabled_edge_trial(rng):
                 levels += [(fall, 0), (rise, 1)]
                 cycle = rise
             last_fall, rise = levels[-2][0], levels[-1][0]
-            enable_at = rise + rng.choice([1, 2, 6, 12, 40])
+            low_at_enable = rng.random() < 0.4
+            if low_at_enable:
+                # The last low stretch goes on past the enable.
+                levels.pop()
+                enable_at = last_fall + rng.choice([0, 1, 2, 6, 12])
+            else:
+                enable_at = rise + rng.choice([1, 2, 6, 12, 40])
             schedule.append((enable_at + 1, cfg.baud_inc))
             ticks = ticks_until(horizon)
             first = bisect_right(ticks, enable_at)
-            high = rng.randint(0, 2)
-            start = rng.randint((ticks[first + high - 1] if high else enable_at) + 1,
-                                ticks[first + high])
+            if low_at_enable:
+                # One or two low tick samples after the enable (the filter
+                # does not flip), then the rise and under three high ones.
+                low_samples = rng.randint(1, 2)
+                rise = rng.randint(ticks[first + low_samples - 1] + 1,
+                                   ticks[first + low_samples])
+                levels.append((rise, 1))
+                first += low_samples
+                high = rng.randint(0 if ticks[first] > rise else 1, 2)
+                low_end = max(ticks[first + high - 1], rise) if high else rise
+            else:
+                low_samples = 0
+                high = rng.randint(0, 2)
+                low_end = ticks[first + high - 1] if high else enable_at
+            start = rng.randint(low_end + 1, ticks[first + high])
         if kind == "enable_0":
             schedule.append((enable_at + 1, cfg.baud_inc))
             ticks = ticks_until(horizon)
@@ -1460,7 +1491,7 @@ def _disabled_edge_trial(rng):
             level = (data >> (bit - 1)) & 1 if bit < 9 else 1
             index = pos + oversample * bit
             levels.append((max(ticks[index] - lag, ticks[index - 1] + 1), level))
-        plan.append((kind, enable_at, start, high, armed, data))
+        plan.append((kind, enable_at, start, high, armed, data, low_samples, low_at_enable))
         cycle = ticks[pos + oversample * (10 + rng.randint(2, 4))]
     levels = normalize(levels)
     return oversample, pend, [(c - 1, level) for c, level in levels], cycle, arms, plan
@@ -1471,8 +1502,12 @@ def _disabled_edge_check(count=120):
     the per-clock simulation, every frame as sent with the timestamp of its
     own start edge, kept across the arm before it; that start edge is one a
     lock judged by high runs alone would have kept out, and so are edges
-    loaded while disabled. Must exercise every disabled kind, 0 to 2 high
-    tick samples, both rates, and an arm. Returns the counts."""
+    loaded while disabled. At 8x each frame's lead is the filter's count
+    short of saturation at its start edge, min(0, high - low) tick samples
+    (spec 4.2, 4.3), and the lead of every start agrees with _lead_oracle.
+    Must exercise every disabled kind, 0 to 2 high tick samples, both
+    rates, an arm, the line low at an enable, and at 8x the leads -2, -1
+    and 0. Returns the counts."""
     import random
     from collections import Counter
     rng = random.Random("rx-model-self-check-disabled-edge")
@@ -1488,18 +1523,27 @@ def _disabled_edge_check(count=120):
         assert model.adopt_cycles == [c for c, _ in pend], (trial, model.adopt_cycles, pend)
         assert not model.dropped, (trial, "frames dropped", model.dropped)
         got = [(f.edge_cycle, f.ts, f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
-        want = [(start, ts_of(start), data, 0, 0, 0) for _, _, start, _, _, data in plan]
+        want = [(item[2], ts_of(item[2]), item[5], 0, 0, 0) for item in plan]
         assert got == want, (trial, plan, got)
         unlocked = dict(trace["unlocked_loads"])
-        for kind, enable_at, start, high, armed, _ in plan:
+        lead_of = dict(model.starts)
+        if oversample == 8:
+            assert model.starts == _lead_oracle(trace), (trial, model.starts)
+        for (kind, _, start, high, armed, _, low, low_at_enable), frame in zip(plan, frames):
             assert unlocked.get(start) == 1, (trial, "start edge not one a lock kept out",
                                               kind, start, trace["unlocked_loads"])
             cover[kind] += 1
             cover[f"high_{high}_os{oversample}"] += 1
             cover["armed_kept"] += armed
+            cover[f"low_at_enable_os{oversample}"] += low_at_enable
+            if oversample == 8:
+                lead = lead_of[frame.start_cycle]
+                assert lead == min(0, high - low), (trial, kind, start, high, low, lead)
+                cover[f"lead_{lead}".replace("-", "minus")] += 1
         cover["disabled_loads_let_in"] += sum(1 for _, enable in unlocked.items() if not enable)
     wanted = list(DISABLED_KINDS) + ["armed_kept", "disabled_loads_let_in"] + [
-        f"high_{high}_os{os}" for high in range(3) for os in (8, 16)]
+        f"high_{high}_os{os}" for high in range(3) for os in (8, 16)] + [
+        "low_at_enable_os8", "low_at_enable_os16", "lead_minus2", "lead_minus1", "lead_0"]
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"disabled-edge cases not exercised: {missing} ({dict(cover)})"
     return dict(cover)
@@ -1754,22 +1798,33 @@ def _ready_pattern(rng, end):
     return out
 
 
+CLEAR_CHECK_SEED = "rx-model-self-check-ts-clear"
+
+
 def _clear_check(count=300):
     """ts_clear (spec 4.4): arms placed from a run without them (the
     receiver's path on the line does not depend on them) at every kind of
     place in CLEAR_PLACES, each arm a window of three ts_clear cycles, with
     a random frame_ready; the event model and FrameRegister against the
     per-clock simulation, against the declarative rule of _clear_oracle, and
-    with the same receiver state in every cycle as without clears."""
+    with the same receiver state in every cycle as without clears. The
+    streams are random ones, ones aimed at LINE_WAIT and, for the start edge
+    loaded in a START that ends as a false start, ones aimed at the
+    start-edge lock. Each trial has its own seed, the base seed and the
+    trial's index, so that what one trial draws never moves the streams of
+    the others."""
     import random
     from collections import Counter
-    rng = random.Random("rx-model-self-check-ts-clear")
     cover = Counter()
     for trial in range(count):
-        if rng.random() < 0.5:
+        rng = random.Random(f"{CLEAR_CHECK_SEED}-{trial}")
+        kind = rng.random()
+        if kind < 0.4:
             oversample, pend, transitions, end = _random_trial(rng)
-        else:
+        elif kind < 0.8:
             oversample, pend, transitions, end, _ = _resync_trial(rng)
+        else:
+            oversample, pend, transitions, end, _ = _start_edge_trial(rng)
         ts_of = lambda c: (1 << TS_W) - 500 + 7 * c  # noqa: E731  wraps, distinct
         ready_list = _ready_pattern(rng, end)
         ready = ready_list.__getitem__

@@ -995,3 +995,67 @@ async def test_first_edge_after_enable(dut):
                   highs)
     for count in (0, 1, 2):
         assert count in highs, f"no start edge after {count} high tick samples: {highs}"
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def test_start_right_after_enable(dut):
+    """A start edge right after an enable, on a line already low (spec 4.3,
+    4.4): from the reset configuration, an enable at 3,000,000 / 2^24 of a
+    tick per clock is adopted in cycle 3; rx_i is sampled low from cycle 2,
+    high from 10 and low again from 13, the frame's start bit. The high run
+    covers no tick sample, so the filter's count is one short of saturation
+    at the start edge (low tick samples at 10, 16 and 21). edge_lock is 0
+    after the disabled cycles, the edge register takes the fall of cycle 13
+    (sync_i in 14) and its first low tick sample, 16, resets the age; the
+    filter flips on tick 21 and the frame starts in cycle 22 with the age
+    at 1. At OVERSAMPLE 8 that is a lead of -1: tcnt starts at 7 and wraps,
+    and the samples are placed for the edge. At every variant the frame is
+    checked against the model, the byte sent and its own start edge; at 8x
+    its lead and the ticks of the example are checked too.
+    """
+    from model.rx_model import tick_cycles
+
+    bench = ChannelBench(dut)
+    await bench.start()
+    baud_inc = (3_000_000 << ACC_W) >> 24
+    enabled = ch_cfg(baud_inc=baud_inc)
+    bit_cycles = OVERSAMPLE * (1 << ACC_W) / baud_inc
+    data = 0xA5
+    enable_adopt, low_from, high_from, start_from = 3, 2, 10, 13
+
+    async def drive(cycle, level):
+        """rx_i at ``level`` as sampled by the rising edge of ``cycle``."""
+        while bench.cycle < cycle - 1:
+            await FallingEdge(dut.clk_i)
+        assert bench.cycle == cycle - 1, f"cycle {cycle} already passed ({bench.cycle})"
+        dut.rx_i.value = level
+
+    await drive(low_from, 0)
+    # Taken at the next rising edge (low_from): pending and adopted in the one after.
+    bench.apply_queue.append(copy.deepcopy(enabled))
+    await drive(high_from, 1)
+    await drive(start_from, 0)
+    levels = [(data >> bit) & 1 for bit in range(8)] + [1]
+    for position, level in enumerate(levels, start=1):
+        await drive(start_from + round(position * bit_cycles), level)
+    await bench.cycles(int(3 * bit_cycles))
+    frames, model = await bench.finish_and_check("start right after enable")
+    assert bench.transitions()[:3] == [(low_from, 0), (high_from, 1), (start_from, 0)], (
+        f"rx_i changes {bench.transitions()[:3]}")
+    assert model.adopt_cycles == [enable_adopt], f"adoptions {model.adopt_cycles}"
+    assert [f.data for _, f in bench.frames] == [data], (
+        f"records {[hex(f.data) for _, f in bench.frames]}, sent {data:#x}")
+    got = bench.frames[0][1]
+    assert not (got.parity_err or got.framing_err or got.brk), f"record {got}"
+    # sync_i falls one cycle after rx_i is sampled low; ts_i is cycle + 1
+    assert got.ts == start_from + 2, f"ts {got.ts}, the start edge has {start_from + 2}"
+    starts = model.starts
+    dut._log.info("start right after enable: HUNT->START and lead %s", starts)
+    if OVERSAMPLE == 8:
+        ticks = tick_cycles([(enable_adopt + 1, baud_inc)], 30, acc_w=ACC_W)
+        if ACC_W == 24:
+            assert ticks[:3] == [10, 16, 21], f"ticks {ticks[:3]}"
+        assert starts == [(22, -1)], f"HUNT->START cycle and lead {starts}, expected (22, -1)"
+        dut._log.info("cover: cp_rx_negative_lead")
+    else:
+        assert [cycle for cycle, _ in starts] == [22], f"HUNT->START cycles {starts}"
