@@ -59,14 +59,17 @@ then runs the test command:
 
     make lint test elab coverage formal mutants
 
-Measured once in a fresh clone with an empty HOME on this project's
-8-core machine, with two layouts running beside it: `.ci/run` took 14 min
-17 s of wall time and 79.5 minutes of CPU time (4,388 s user + 381 s
-system, by `/usr/bin/time`), most of it `make test`; `make coverage` took
-seconds (it merged the data `make test` wrote). On a two-core machine that
-CPU time is about 40 minutes of wall time if both cores stay busy; a run
-on two cores was not made. The tests of `tests/dht` and `tests/a429` are
-not in the suite (known issues).
+Measured in a fresh clone with an empty HOME on this project's 8-core
+machine, with a layout running beside it: `.ci/run` took 32 min 1 s of
+wall time and 191 minutes of CPU time (10,975 s user + 479 s system, by
+`/usr/bin/time`), most of it `make test` (524 cases); that run stopped in
+`make mutants` on a mutant table whose line numbers were out of date, and
+`make mutants` alone, run again in the same clone after the table was
+brought up to date, took 5 min 46 s and 17 minutes of CPU time. `make
+coverage` took seconds (it merged the data `make test` wrote). On a
+two-core machine that CPU time is about 100 minutes of wall time if both
+cores stay busy; a run on two cores was not made. The tests of
+`tests/dht` and `tests/a429` are not in the suite (known issues).
 
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
   `-Wextra -Werror` on each block's file list, Verible's format check on all
@@ -153,8 +156,13 @@ not in the suite (known issues).
   RTL as it stands and rewrites its table.
 * `make pnr` (not part of CI): the stock OpenROAD flow on sky130hd, slow and
   fast corners, in `build/pnr`, for the block `BLOCK` names: `uart`
-  (odeon_trig, the default), `spi`, `i2c`, `dht` or `a429`; `make synth`
-  stops after synthesis.
+  (odeon_trig, the default), `spi`, `i2c`, `dht` or `a429`, then the
+  flow's own metadata check (`metadata-generate`, `metadata-check`) against
+  the block's `flow/<block>/rules-base.json`: it fails unless the final
+  results show no detailed-route DRC violation and a worst setup and hold
+  slack of at least 0 over the slow and fast corners; a missing figure or
+  rules file fails it too, and the flow itself stops on an unrouted net.
+  `make synth` stops after synthesis.
 * `make netlist` (not part of CI, after `make pnr` or `make synth` of the
   same `BLOCK`, `uart` or `spi`): the synthesized netlist in Icarus with the
   sky130 cell models, started from X: every control output must be known
@@ -176,7 +184,7 @@ match the records in memory.
 | `N_CH` | 4 | 1..8 (with a `cfg_t` of N_CH channels) |
 | `OVERSAMPLE` | 16 | 8 or 16 |
 | `ACC_W` | 24 | 16..32 (a channel uses the low ACC_W bits of the 32-bit `baud_inc`) |
-| `PRE_DEPTH` | 32 | 1..32, a power of two (buffer is 2 x PRE_DEPTH x 64 bits, at most 4,096) |
+| `PRE_DEPTH` | 32 | 1..32, a power of two (buffer is 2 x max(PRE_DEPTH, N_CH rounded up to a power of two) x 64 bits, at most 4,096; spec 7.1) |
 | `BURST_LEN` | 16 | 1..PRE_DEPTH |
 | `MAX_OUTSTANDING` | 2 | 1..2 |
 | `AW_ID`, `AW_CACHE`, `AW_PROT` | 0, 4'b0011, 3'b000 | any (AWCACHE default: normal non-cacheable bufferable) |
@@ -194,19 +202,19 @@ The integrator's obligations are in the spec, section 1.4.
 | T1 trigger latency | at most 3 clocks after the first-stop-bit strobe, the same everywhere | 1 clock on all four channels for pattern (1 to 4 bytes, masked), parity, framing and break triggers, for `trig_count` 1, 2 and 300, and for a sequence straddling two configuration applies | `make test` (`test_top_trig_latency`, `test_top_trig_count`, `test_top_cfg_unchanged`) |
 | T2 rate tolerance | zero byte errors, 8N2 at 16x, sender off by ±2%, 2,000 random frames per channel and per offset | one channel at 115,200 baud nominal: 0 errors in 2,000 frames at -2.003% and at +2.004%; all four channels at once through memory, 1 Mbaud nominal: 0 errors in 2,000 frames on each channel at -2.057% and at +2.041% | `make test` (`test_channel_rx` variants `t2_minus2`, `t2_plus2`; `test_top_t2` variants `sender_minus2`, `sender_plus2`) |
 | T2 at 8x (a figure, the target is 16x) | - | 8N2, 115,200 baud: 0 errors in 2,000 frames at -5.255% and at +3.500% | `make test` (`test_channel_rx` variants `t2_os8_minus`, `t2_os8_plus`) |
-| T3 glitches | pulses under two ticks never start a frame or change a bit | at 16x: no frame from 120 pulses on an idle line, no bit changed in 240 frames with such a pulse; at 8x: no bit changed in 1,040 frames, each with one such pulse, every bit position and tick phase 13 times, and no frame from 200 pulses on an idle line | `make test` (`test_channel_rx` variants `os16`, `t3_os8`; `test_glitch_filter`) |
+| T3 glitches | pulses under two ticks never start a frame or change a bit | filter alone: 15,382 single pulses of every length from 1 to ceil(2P) clock samples at every tick phase, both polarities, at tick periods P of 27.127, 54.254, 3.3 and 8 clocks: none flipped it; at 16x, 115,200 baud: pulses of 1 to 55 clock samples (2P = 54.25) at every tick phase, 17,640 in every bit of 1,764 frames and 1,764 on the idle line, and at a tick period of 3.3 clocks 5,920 in 592 frames and 592 on the idle line: no bit changed, no frame started; at 8x, 115,200 baud: pulses of 1 to 109 clock samples (2P = 108.5) at every tick phase, 25,740 in the start, data and stop bits of 8,580 frames and 6,435 on the idle line, and at 3.3 clocks 2,368 in 790 frames and 592 on the idle line: no bit changed, no frame started; at the top level, a pulse of 55 or 109 samples on three ticks on an idle line before a frame and before data bit 3's sample, at 16x and 8x: gap flag and data as sent | `make test` (`test_glitch_filter`; `test_channel_rx` variants `t3_sweep_os16`, `t3_sweep_os8_a` to `t3_sweep_os8_d`, `os16`, `t3_os8`; `test_top_t3_glitch`) |
 | tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
-| coverage | 90% of lines and branches, every test-plan point | 883/883 lines and 385/385 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 63 test-plan points hit | `make coverage` |
-| formal | key control properties proved | odeon_trig's and the shared units: 48 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 24 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 (spec 10.1) | `make formal` |
+| coverage | 90% of lines and branches, every test-plan point | 970/970 lines and 421/421 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 72 test-plan points hit | `make coverage` |
+| formal | key control properties proved | odeon_trig's and the shared units: 48 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 27 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | no router DRC violation after detailed routing, 0 antenna violations after repair (10 diodes inserted); worst setup slack +6.25 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 299,914 um^2 of cells after synthesis (19,472 cells), 360,357 um^2 placed at 49% utilization | `make pnr` (run once, outside CI, on this RTL) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (221 diodes inserted); worst setup slack +5.11 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,525 hold buffers inserted at the clock tree (the ports' 0 ns minimum delays); 302,511 um^2 of cells after synthesis, 381,715 um^2 placed at 51% utilization | `make pnr` (run once, outside CI, on this RTL and constraints) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
 | SPI coverage | 90% of lines and branches, every test-plan point | 849/853 lines (99.5%) and 339/345 branches (98.3%) of the `odeon_spi` units, shared ones included, no exclusion; all 46 test-plan points hit | `make coverage` |
 | SPI formal | (as above) | 42 properties (and 17 lemmas) of the SPI units proved unbounded, among them timestamp order of consecutive words for every input; 25 cover points reached (`doc/odeon_spi.rst` 10.1) | `make formal` |
 | SPI mutants | 30 one-line faults on its own units, drawn once, half control | 29 of 30 caught by their tests, 1 (a default assignment every field of which is then set) proved equivalent by eqy; 15 in control logic; none waived | `make mutants` (`tests/mutants/mutants_spi.md`) |
-| SPI clock | 50 MHz on sky130hd, slow and fast corners | no router DRC violation after detailed routing, 0 antenna violations (12 diodes inserted); worst setup slack +6.09 ns (slow corner, 20 ns period), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 242,508 um^2 of cells after synthesis (14,348 cells), 292,135 um^2 placed at 40% utilization; a first run at 40% core utilization and density 0.55 was left with 88 met3 spacing violations and was stopped | `make pnr BLOCK=spi` (run once, outside CI, on this RTL) |
+| SPI clock | 50 MHz on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (66 diodes inserted); worst setup slack +4.03 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 2,458 hold buffers inserted at the clock tree (the ports' 0 ns minimum delays); 242,506 um^2 of cells after synthesis, 304,553 um^2 placed at 42% utilization | `make pnr BLOCK=spi` (run once, outside CI, on this RTL and constraints) |
 | SPI netlist | as odeon_trig's | 24 output fields in reset and 64 cycles after release: 1,560 checks, none X or Z; the smoke test's 24 records (19 words, 4 pre-trigger) match the model | `make netlist BLOCK=spi` (after that `make pnr BLOCK=spi`) |
 | I2C I1 | zero decode errors over 2,000 random transactions per speed mode at the I2C-bus specification's minimum timings, hold time 0, SDA from one clock before to one after the SCL fall, random stretching, filter at its default | 0 errors in 2,000 transactions in each of Standard-mode, Fast-mode and Fast-mode Plus; memory equals the model and sigrok-cli's decoder agrees on every condition and byte | `make test` (`test_i2c_i1` variants `fmp`, `fm_a`, `fm_b`, `sm_a` to `sm_d`) |
 | I2C I2 | spikes up to 50 ns on either line never change a bit or make or hide a condition | 0 errors in 1,000 Fast-mode Plus and 500 Fast-mode transactions with three spikes of up to 50 ns each | `make test` (`test_i2c_i2` variants `fmp`, `fm`) |
@@ -214,28 +222,28 @@ The integrator's obligations are in the spec, section 1.4.
 | I2C clock | 50 MHz on sky130hd, slow and fast corners | synthesized netlist only (no layout): worst setup slack +4.57 ns (slow), +11.98 ns (fast); hold -0.03 ns at the fast corner on the synchronizer's flop pair with ideal clocks, before the flow's clock tree and hold repair | `make synth BLOCK=i2c`, then OpenSTA on its netlist with `flow/i2c/constraint.sdc` (outside make) |
 
 What the releases were checked by: `.ci/run` (the test command above) in a
-fresh clone, and `make pnr` then `make netlist` once per block on the RTL
-as it is now (odeon_trig's after the capture buffer gained items, which
-with ITEM_MAX 1 builds none of the item logic). odeon-spi's release 1.0 is
-the RTL, spec and figures above with the known issues below.
+fresh clone, and `make pnr` (with its rules check) then `make netlist` once
+per block on the RTL and constraints as they are now. odeon-spi's release
+1.0 is the RTL, spec and figures above with the known issues below.
 
 ## Known issues
 
-- T3 at OVERSAMPLE 8 holds for one pulse per frame at nominal edge timing (the measured figure). In an exhaustive analysis outside the suite, with the start edge and one other edge each displaced by one tick in opposite directions, 424 of 141,856 worst-case pulse placements (0.30%) still change a bit; a pulse that merges with the start bit looks like a real early edge.
+- T3 at OVERSAMPLE 8 holds for one pulse per frame at nominal edge timing (the measured figure). An exhaustive analysis outside the suite, made on the receiver before its vote needed a clock sample beyond three ticks and not repeated since, found that with the start edge and one other edge each displaced by one tick in opposite directions 424 of 141,856 worst-case pulse placements (0.30%) still changed a bit; a pulse that merges with the start bit looks like a real early edge.
 - The 8x rate tolerance is lopsided (+3.5% / -5.25%): the vote's middle sample lies 4 to 5 ticks after the bit edge.
-- A pulse under two ticks inside the start bit moves the record's timestamp to the pulse's falling edge (a few ticks late); the frame itself is decoded correctly.
+- T3 at OVERSAMPLE 8 covers the start, data and parity bits: a pulse under two ticks that covers exactly the three tick samples ending at a stop sample's tick can still outvote that stop sample (a false framing error, and no pattern trigger for that frame), because the stop sample is decided at its tick for the fixed trigger latency (`doc/spec.rst` 4.3).
 - Records dropped just before a disarm show only in `ovf_o` unless the next record belongs to a frame captured before the disarm (only those are kept in the flush).
-- The trigger record itself can be dropped when more records complete between the trigger event and its push than the buffer has free entries (small PRE_DEPTH with several channels completing together; memory stalled): `ovf_o` and the next record's `lost` show it, the capture still ends on its count, and `trig_addr_valid_o` stays low.
 - The writer issues a burst at most every third cycle (its address arithmetic is pipelined): no limit at BURST_LEN 16, one beat in three cycles at BURST_LEN 1.
 - `test_top_ts_wrap` deposits the controller's timestamp counter; Verilator ignores the scope of `$assertoff`, so every assertion in the design is off for the few cycles around the deposit.
 - Formal: the writer is proved at BURST_LEN 4, MAX_OUTSTANDING 2 (its default parameters did not finish within the target's time limit); the trigger address value is checked in simulation only, its valid flag is proved.
 - odeon-spi S2 is missed with a line filter of length 3 or more: the trigger comes 1 + L clocks after the synchronized sampling edge (4 to 16 clocks), since a filtered edge shows only after L samples; with the filter off or at L 1 and 2 it is met.
 - odeon-spi records keep 34 bits of the timestamp (they wrap after 344 s; a reader unwraps them in order, `doc/odeon_spi.rst` 6.1): a 40-bit timestamp does not fit beside the word, its fields and the common item bit.
 - odeon-spi: stray clock edges are counted and flagged on the next transfer's first word but trigger nothing.
-- odeon-spi: a word's timestamp is never early but is late by up to the difference of the lengths when `filter_len` shrinks while its first edge is inside the filter, and by the bounce when that edge bounces inside the filter (`doc/odeon_spi.rst` 4.4); such a word may be kept although its edge came just before the arm.
+- odeon-spi: a word's timestamp is never early but is late by the bounce when its first edge bounces inside the filter (`doc/odeon_spi.rst` 4.4); such a word may be kept although its edge came just before the arm.
+- odeon-spi: an apply that changes the settings waits for a cycle in which no line filter holds a change (`doc/odeon_spi.rst` 2.2); on a bus with another device's continuous traffic it waits until that traffic pauses, without limit.
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
+- CI's CPU time is about 200 minutes (measured with a layout beside it), about 100 minutes on a two-core machine: inside the two-hour aim but not well inside it. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 25 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
