@@ -59,16 +59,13 @@ then runs the test command:
 
     make lint test elab coverage formal mutants
 
-Measured in a fresh clone with an empty HOME on this project's 8-core
-machine, with a layout running beside it: `.ci/run` took 32 min 1 s of
-wall time and 191 minutes of CPU time (10,975 s user + 479 s system, by
-`/usr/bin/time`), most of it `make test` (524 cases); that run stopped in
-`make mutants` on a mutant table whose line numbers were out of date, and
-`make mutants` alone, run again in the same clone after the table was
-brought up to date, took 5 min 46 s and 17 minutes of CPU time. `make
-coverage` took seconds (it merged the data `make test` wrote). On a
-two-core machine that CPU time is about 100 minutes of wall time if both
-cores stay busy; a run on two cores was not made. The tests of
+Measured once in a fresh clone with an empty HOME on this project's
+8-core machine, nothing else running: `.ci/run` passed in 30 min 1 s of
+wall time and 205 minutes of CPU time (11,736 s user + 550 s system, by
+`/usr/bin/time`), most of it `make test` (524 cases); `make coverage` took
+seconds (it merged the data `make test` wrote). On a two-core machine that
+CPU time is about 100 minutes of wall time if both cores stay busy; a run
+on two cores was not made. The tests of
 `tests/dht` and `tests/a429` are not in the suite (known issues).
 
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
@@ -243,7 +240,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 200 minutes (measured with a layout beside it), about 100 minutes on a two-core machine: inside the two-hour aim but not well inside it. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 25 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's CPU time is about 205 minutes, about 100 minutes on a two-core machine: inside the two-hour aim but not well inside it. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 25 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
