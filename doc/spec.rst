@@ -1226,8 +1226,11 @@ default 1, at most PRE_DEPTH) and the input ``push_len_i`` (3 bits);
 * The writer reads the buffer one entry ahead (registered read) so a beat is
   presented every cycle the slave is ready.
 * The next burst's address and limit are computed in the two cycles after an
-  issue, so bursts issue at most every third cycle: no limit at BURST_LEN 16,
-  one beat in three cycles at BURST_LEN 1.
+  issue, so bursts issue at most every third cycle: no limit at BURST_LEN 16;
+  at BURST_LEN 1, one beat in three cycles with MAX_OUTSTANDING 2, and with
+  MAX_OUTSTANDING 1, where each burst also waits for the previous response,
+  one beat in five cycles with a slave that accepts at once and answers in
+  the cycle after the last beat (the cycle rules below).
 * Issue, cycle rules. A burst *issues* in the cycle at whose end its AWVALID
   rises (AWVALID then holds until AWREADY). With ``a`` the buffer's
   ``avail`` less the entries of issued bursts not yet read, as it was in the

@@ -229,7 +229,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - The 8x rate tolerance is lopsided (+3.5% / -5.25%): the vote's middle sample lies 4 to 5 ticks after the bit edge.
 - T3 at OVERSAMPLE 8 covers the start, data and parity bits: a pulse under two ticks that covers exactly the three tick samples ending at a stop sample's tick can still outvote that stop sample (a false framing error, and no pattern trigger for that frame), because the stop sample is decided at its tick for the fixed trigger latency (`doc/spec.rst` 4.3).
 - Records dropped just before a disarm show only in `ovf_o` unless the next record belongs to a frame captured before the disarm (only those are kept in the flush).
-- The writer issues a burst at most every third cycle (its address arithmetic is pipelined): no limit at BURST_LEN 16, one beat in three cycles at BURST_LEN 1.
+- The writer issues a burst at most every third cycle (its address arithmetic is pipelined): no limit at BURST_LEN 16; at BURST_LEN 1, one beat in three cycles with MAX_OUTSTANDING 2, and with MAX_OUTSTANDING 1, where each burst also waits for the previous response, one beat in five cycles with a slave that accepts at once and answers in the cycle after the last beat.
 - `test_top_ts_wrap` deposits the controller's timestamp counter; Verilator ignores the scope of `$assertoff`, so every assertion in the design is off for the few cycles around the deposit.
 - Formal: the writer is proved at BURST_LEN 4, MAX_OUTSTANDING 2 (its default parameters did not finish within the target's time limit); the trigger address value is checked in simulation only, its valid flag is proved.
 - odeon-spi S2 is missed with a line filter of length 3 or more: the trigger comes 1 + L clocks after the synchronized sampling edge (4 to 16 clocks), since a filtered edge shows only after L samples; with the filter off or at L 1 and 2 it is met.
