@@ -428,24 +428,31 @@ PARITY
   odd: an odd number. A mismatch is a **parity error**.
 
 STOP1
-  On a tick with ``tcnt == OS-1``: this cycle is the **stop strobe**. The
-  stop sample is ``bv``. Classification in the strobe cycle:
+  On a tick with ``tcnt == OS-1``: the **first stop sample tick**, ``tcnt
+  <= 0``. At OS = 16 the stop sample ``s`` is ``bv`` and this cycle is the
+  **stop strobe**. At OS = 8 the stop sample is settled by the next clock
+  sample (below) and the stop strobe is the next cycle, still in STOP1.
+  Classification in the strobe cycle:
 
-  * **break**: every data bit 0, the parity bit (if any) 0, and the stop
-    sample 0. A break has ``data = 0`` and neither error flag.
-  * **framing error** (first stop bit): stop sample 0 and not a break.
+  * **break**: every data bit 0, the parity bit (if any) 0, and ``s == 0``.
+    A break has ``data = 0`` and neither error flag.
+  * **framing error** (first stop bit): ``s == 0`` and not a break.
   * parity error as above, and not a break.
 
-  Then: break → BREAK_WAIT; else if ``two_stop`` → STOP2 (``tcnt <= 0``);
-  else the frame is complete → HUNT if the stop sample was 1 and ``line``
-  is 1, LINE_WAIT otherwise (at OS = 8 the vote can read a stop bit high
-  while a pulse still delays the filter's rise; hunting then would start on
-  that low level).
+  Then, from the strobe cycle: break → BREAK_WAIT; else if ``two_stop`` →
+  STOP2; else the frame is complete → HUNT if ``s == 1`` and ``line`` is 1,
+  LINE_WAIT otherwise (at OS = 8 the vote can read a stop bit high while a
+  pulse still delays the filter's rise; hunting then would start on that
+  low level). ``tcnt`` is 0 after the strobe cycle, except that a tick in an
+  OS = 8 strobe cycle that goes to STOP2 counts (``tcnt <= 1``): the second
+  stop sample stays one bit after the first.
 
 STOP2
-  On a tick with ``tcnt == OS-1``: the sample is ``bv``; a 0 sets the
-  framing error; the frame is complete → HUNT if this sample was 1 and
-  ``line`` is 1, LINE_WAIT otherwise.
+  On a tick with ``tcnt == OS-1``: the **second stop sample tick**, ``tcnt
+  <= 0``. Its sample ``s`` is decided as the first one's, in that cycle at
+  OS = 16 and in the next at OS = 8 (the second stop's decision cycle):
+  ``s == 0`` sets the framing error; the frame is complete → HUNT if ``s ==
+  1`` and ``line`` is 1, LINE_WAIT otherwise; ``tcnt`` is 0 after it.
 
 LINE_WAIT
   ``tcnt <= 0``; in the first cycle with ``line == 1`` go to HUNT (enabled
@@ -470,8 +477,8 @@ from 0::
   start re-qualification       tick 8              tick 4 - lead
   data bit k                   tick 24 + 16k       tick 12 + 8k - lead
   parity (if any)              tick 24 + 16 NB     tick 12 + 8 NB - lead
-  first stop (stop strobe)     previous + 16       previous + 8
-  second stop                  strobe + 16         strobe + 8
+  first stop                   previous + 16       previous + 8
+  second stop                  previous + 16       previous + 8
   ============================ =================== ======================
 
 **Sampling at OVERSAMPLE = 8.** A bit is eight ticks, and a pulse under two
@@ -525,16 +532,19 @@ tick itself the clock after it is the next cycle's ``sync``, so the
 * The start re-qualification goes on to DATA at the tick; in the next cycle,
   if that cycle's ``sync`` is 1, it is a **false start** there instead
   (HUNT, as at the tick; the idle count clears).
-* The stop samples take ``bv = v`` at the tick with no second look: the stop
-  strobe and the trigger stay one clock after the first stop sample tick
-  (section 5.2).
+* A stop sample keeps ``bv`` and whether it is a newest run at its tick
+  (``stop_vote``, ``stop_late``). Every stop sample is decided in the next
+  cycle, settled or not: ``s = sync`` of that cycle for a newest run, else
+  the kept ``bv``. That cycle is the stop strobe of the first stop bit and
+  the decision cycle of the second, so the trigger comes a fixed two
+  clocks after the first stop sample tick for every frame (section 5.2).
 
-So a pulse shorter than two ticks never outvotes a data bit, the parity bit
-or the start bit (the second half of target 3 at OVERSAMPLE = 8); it can
-still outvote a stop sample when it covers exactly the three tick samples
-that end at that sample's tick. On a clean line with one edge inside the
-five votes, the bare run is the newest one and the clock after it has its
-level, so every sample is the plain majority.
+So a pulse shorter than two ticks among five votes that are otherwise all of
+the bit's level never outvotes the start bit, a data bit, the parity bit or
+a stop bit (the second half of target 3 at OVERSAMPLE = 8; the margins below
+say when the five votes are the bit's own). On a clean line with one edge
+inside the five votes, the bare run is the newest one and the clock after it
+has its level, so every sample is the plain majority.
 
 ``bv`` is read only on sample ticks; there it votes the tick sample of that
 cycle and the four before it. ``age`` is at least 2 in a HUNT→START cycle
@@ -579,17 +589,22 @@ per frame (either level):
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
+* A pulse within three ticks before a start edge counts for that frame: a
+  low pulse on the last ticks of a stop bit, with the next frame right behind
+  it, is taken as that frame's start edge (section 4.4) and leaves the filter
+  short, so the frame is placed up to three ticks early; a second pulse in
+  the same frame can then outvote one of its samples.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
-exists. At both, break, framing and parity use the same ``bv`` of each
-position; the stop strobe is the tick on which the first stop ``bv`` is
-taken.
+exists: the stop strobe is the first stop sample tick. At both, break,
+framing and parity use the same sample value of each position.
 
 Data is LSB aligned in the record: bit k of the frame is bit k of ``data``;
 bits NB..8 are 0.
 
 **Frame completion.** A frame completes in the stop strobe cycle (one stop bit
-or break) or in the second-stop sample cycle. At the end of that cycle the
+or break) or in the second stop's decision cycle (its sample tick at OS =
+16, the cycle after it at OS = 8). At the end of that cycle the
 receiver loads its frame register and raises ``frame_valid`` (section 4.5).
 
 **Idle gap.** ``idle_ticks`` (12 bits, saturating at 4095, reset 0) counts
@@ -597,7 +612,7 @@ ticks spent in HUNT with ``line == 1`` and clears on the HUNT→START cycle. On
 that cycle the frame's ``gap`` flag is latched as
 ``idle_gap != 0 && idle_ticks >= idle_gap * OS``. A false start also clears the
 count (the line was not idle). Idle time starts counting on the return to
-HUNT.
+HUNT (at OS = 8 the cycle after the last stop decision).
 
 4.4 Start-edge timestamp
 ------------------------
@@ -742,16 +757,24 @@ clears the history but neither delays nor retracts the trigger.
 ``ot_capture_ctrl`` ORs the channels' ``hit``, gates with ``capture`` and the
 ``fire`` flop (section 5.3) and registers ``trig_o``; nothing on that path
 depends on the event count in the strobe cycle. ``trig_o`` rises exactly **one clock after the stop
-strobe**, for every channel, pattern and error condition::
+strobe**, for every channel, pattern and error condition. The strobe is the
+first stop sample tick at OVERSAMPLE = 16 and the cycle after it at
+OVERSAMPLE = 8 (section 4.3), so ``trig_o`` rises **1 clock** after the first
+stop sample tick at 16x and **2 clocks** after it at 8x, the same for every
+channel, pattern and error trigger of a build::
 
     clk        _|~|_|~|_|~|_|~|_|~|_
-    tick       __|~~~|_____________      (stop sample tick, tcnt == OS-1)
-    strobe     __|~~~|_____________
+    tick       __|~~~|_____________      (first stop sample tick, tcnt == OS-1)
+    strobe     __|~~~|_____________      (OS = 16)
     hit        __|~~~|_____________      (combinational, same cycle)
     trig_o     ______|~~~~~~~~~~~~~      (LEVEL) or one cycle (PULSE)
 
+    strobe     ______|~~~|_________      (OS = 8: the stop sample settled)
+    hit        ______|~~~|_________
+    trig_o     __________|~~~~~~~~~
+
 The requirement's limit is 3 clocks, fixed. The top-level test measures the
-delay from the model's strobe, not from a signal of the design.
+delay from the model's first stop sample tick, not from a signal of the design.
 
 5.3 Output modes and the n-th event
 -----------------------------------
@@ -1563,9 +1586,10 @@ pulse of exactly three tick samples, a flip completed through
 target  figure (the requirement's)                              measured by
 ======= ======================================================= =====================
 T1      ``trig_o`` rises no more than 3 clocks after the        top-level test against
-        first-stop-bit sample strobe of a matching frame, the   the model's strobe
-        same delay for every channel and pattern (and every     (``make test``)
-        ``trig_count``: one clock, section 5.2)
+        first-stop-bit sample strobe of a matching frame, the   the model's first stop
+        same delay for every channel and pattern (and every     sample tick
+        ``trig_count``: one clock at 16x, two at 8x, section    (``make test``)
+        5.2)
 T2      16x oversampling, 8 data bits, 2 stop bits, sender off  2,000 random frames
         by ±2%: zero byte errors                                per channel and offset
                                                                 (``make test``)
@@ -1792,6 +1816,10 @@ cp_rx_late_fix_data          at OVERSAMPLE 8, a data bit whose vote ends in a ba
 cp_rx_late_false_start       at OVERSAMPLE 8, a re-qualification settled by the
                              next clock sample, which is high: a false start one
                              cycle after the tick
+cp_rx_late_stop              at OVERSAMPLE 8, a first or second stop sample whose
+                             vote ends in a bare run on its own tick, settled by
+                             the next clock sample: it changes (no false framing
+                             error or break), and it keeps its value
 cp_rx_negative_lead          at OVERSAMPLE 8, a start with ``age`` 0 or 1 (the
                              first start edge after an enable, on a line low
                              before it): ``tcnt`` starts at 8 + lead and wraps
@@ -1826,12 +1854,14 @@ cp_axi_split_4k              burst split at a 4 KB boundary
 cp_axi_two_outstanding       two bursts awaiting response
 cp_axi_err_halt              SLVERR and DECERR halt at a burst boundary
 cp_mem_wrap_at_trigger       memory ring wrap coinciding with the trigger
-cp_trig_latency              trig_o one clock after the model's strobe, every
-                             channel, pattern, parity, framing and break (T1)
+cp_trig_latency              trig_o one clock after the model's first stop
+                             sample tick, every channel, pattern, parity,
+                             framing and break (T1); two clocks at OVERSAMPLE 8
 cp_reset_in_operation        reset during frames and bursts
 cp_trig_nth                  trig_count 0, 1, 2, 3, 300 and 65535: only the n-th
                              and later events fire, flag records and move to
-                             TRIGGERED; T1 one clock for every count and channel
+                             TRIGGERED; T1 one clock (two at OVERSAMPLE 8) for
+                             every count and channel
 cp_post_count_stop           the count completes in TRIGGERED and in FLUSH after
                              a disarm; nothing taken after it; ``done_o`` at the
                              flush end, held with ``arm_i`` high, cleared by an arm

@@ -1,8 +1,8 @@
 // UART receiver on the filtered line: start re-qualification at mid-bit,
 // mid-bit data, parity and stop sampling on the oversample tick (at 8x a
-// majority vote of the synchronized line, timed from the raw start edge),
-// break and idle-gap detection, the start-edge timestamp, and a one-entry
-// frame register towards the record packer.
+// majority vote of the synchronized line, timed from the raw start edge, its
+// stop decisions one clock after their tick), break and idle-gap detection,
+// the start-edge timestamp, and a one-entry frame register to the packer.
 `include "ot_assert.svh"
 
 module ot_uart_rx
@@ -111,8 +111,12 @@ module ot_uart_rx
   logic                    bit_sample;
   logic                    last_bit;
   logic                    par_sample;
+  logic                    stop_tick;  // a first or second stop sample tick
+  logic                    stop_due;  // the stop decision cycle: the tick, or at 8x the next cycle
+  logic                    stop_val;  // the stop sample in that cycle
   logic                    stop1_sample;
   logic                    stop2_sample;
+  logic                    stop_end;  // the frame ends in this stop decision
   logic                    brk_now;
   logic                    stop_to_hunt;
   logic                    par_en;
@@ -261,6 +265,29 @@ module ot_uart_rx
     assign samp_val = run_unsupported ? !vote_major : vote_major;
     assign samp_late = run_newest;
 
+    // Every stop sample is decided one clock after its tick, settled or not,
+    // so that the strobe and the trigger keep one fixed latency at 8x.
+    logic stop_due_q;
+    logic stop_vote_q;
+    logic stop_late_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stop_due_q  <= 1'b0;
+        stop_vote_q <= 1'b1;
+        stop_late_q <= 1'b0;
+      end else begin
+        stop_due_q <= stop_tick;
+        if (stop_tick) begin
+          stop_vote_q <= samp_val;
+          stop_late_q <= samp_late;
+        end
+      end
+    end
+
+    assign stop_due   = stop_due_q;
+    assign stop_val   = stop_late_q ? sync_i : stop_vote_q;
+
     // After a high run the filter passes, its flip takes three low tick
     // samples from the start edge, so the age is at least FilterDelay. The
     // first start edge after an enable is taken whatever the filter had
@@ -283,11 +310,19 @@ module ot_uart_rx
     `OT_ASSERT(a_vote_overturn, samp_val != vote_major |-> vote_bare && run_unsupported)
     `OT_ASSERT(a_vote_one_run, $onehot0(run_bare))
     `OT_ASSERT(a_vote_late_major, samp_late |-> samp_val == vote_major)
+    // The decision cycle follows its tick, in the same stop state, with the
+    // tick count wrapped; no tick there can be a sample tick.
+    `OT_ASSERT(a_stop_due_after_tick, stop_due_q |-> $past(stop_tick))
+    `OT_ASSERT(a_stop_due_state,
+               stop_due_q |-> tcnt_q == '0 && (state_q == RX_STOP1 || state_q == RX_STOP2))
+    `OT_ASSERT(a_stop_due_no_tick_event, stop_due_q |-> !stop_tick)
 `endif
   end else begin : g_line
     assign samp_val   = line_i;
     assign samp_late  = 1'b0;
     assign start_tcnt = '0;
+    assign stop_due   = stop_tick;
+    assign stop_val   = samp_val;
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
@@ -308,28 +343,32 @@ module ot_uart_rx
   assign bit_sample = (state_q == RX_DATA) && tick_bit_last;
   assign last_bit = (bit_idx_q == last_bit_idx);
   assign par_sample = (state_q == RX_PARITY) && tick_bit_last;
-  assign stop1_sample = (state_q == RX_STOP1) && tick_bit_last;
-  assign stop2_sample = (state_q == RX_STOP2) && tick_bit_last;
+  assign stop_tick = ((state_q == RX_STOP1) || (state_q == RX_STOP2)) && tick_bit_last;
+  assign stop1_sample = (state_q == RX_STOP1) && stop_due;
+  assign stop2_sample = (state_q == RX_STOP2) && stop_due;
   // A break is a frame of zeros with the stop sample low as well.
-  assign brk_now = !any_one_q && !samp_val;
+  assign brk_now = !any_one_q && !stop_val;
+  assign stop_end = (stop1_sample && (brk_now || !cfg_i.two_stop)) || stop2_sample;
   // A completed frame hunts again only on a high filtered line: at 8x the
   // vote can read a stop bit high while a pulse still delays the filter's
   // rise, and hunting then would start on that low level.
-  assign stop_to_hunt = samp_val && line_i;
+  assign stop_to_hunt = stop_val && line_i;
 
   // ------------------------------------------------------------ bit timing
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
   // on the sampling tick. It rests at 0 while hunting or waiting for the line,
   // starts the frame at the 8x lead (0 at 16x), and in BREAK_WAIT a low
   // sample restarts the idle bit time. A negative 8x lead starts START's
-  // count above HALF-1, and it wraps at OS-1 on its way there.
+  // count above HALF-1, and it wraps at OS-1 on its way there. A tick in an
+  // 8x first-stop decision cycle counts towards the second stop bit only.
   assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
     tcnt_d = tcnt_q;
     if (start_detect) begin
       tcnt_d = start_tcnt;
-    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start) begin
+    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start ||
+                 stop_end) begin
       tcnt_d = '0;
     end else if (tick_i) begin
       if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
@@ -377,7 +416,7 @@ module ot_uart_rx
         end
       end
       RX_STOP1: begin
-        if (tick_last) begin
+        if (stop1_sample) begin
           if (brk_now) begin
             state_d = RX_BREAK_WAIT;
           end else if (cfg_i.two_stop) begin
@@ -388,7 +427,7 @@ module ot_uart_rx
         end
       end
       RX_STOP2: begin
-        if (tick_last) begin
+        if (stop2_sample) begin
           state_d = stop_to_hunt ? RX_HUNT : RX_LINE_WAIT;
         end
       end
@@ -430,8 +469,7 @@ module ot_uart_rx
   // A data, parity or re-qualification sample whose vote the next clock
   // sample decides takes the majority at its tick and that clock sample in
   // the next cycle. Its bit counts towards the break check only then, with
-  // its settled value. Stop samples are never deferred, so the strobe and
-  // the trigger keep their cycle.
+  // its settled value. Stop samples settle in their own decision cycle.
   assign late_sample = samp_late && (bit_sample || par_sample || requal_sample);
   assign late_data   = late_fix_q && !late_start_q && !late_par_q;
 
@@ -522,21 +560,21 @@ module ot_uart_rx
   assign drop_frame = frame_stale_q || ts_clear_i;
 
   // Combinational from flops only (the filtered line, a mux of two flops, or
-  // at 8x a five-input vote of the synchronizer and sample flops), so the
-  // matcher's hit and the trigger flop behind it stay a few gates deep.
+  // at 8x a mux of the synchronizer and a kept vote), so the matcher's hit
+  // and the trigger flop behind it stay a few gates deep.
   assign strobe_o = stop1_sample && !drop_frame;
   assign brk_o = strobe_o && brk_now;
-  assign framing_o = strobe_o && !samp_val && any_one_q;
+  assign framing_o = strobe_o && !stop_val && any_one_q;
   assign par_err_o = strobe_o && par_err_q && !brk_now;
 
   // A break or a single stop bit completes the frame at the strobe; with two
   // stop bits the second sample adds its own framing check.
-  assign done_o = ((stop1_sample && (brk_now || !cfg_i.two_stop)) || stop2_sample) && !drop_frame;
+  assign done_o = stop_end && !drop_frame;
 
   always_comb begin
     if (state_q == RX_STOP2) begin
       rec_par_err = par_err_q;
-      rec_framing = stop1_err_q || !samp_val;
+      rec_framing = stop1_err_q || !stop_val;
       rec_brk     = 1'b0;
       rec_trigger = hit_q;
       rec_capt    = capt_q;
@@ -725,9 +763,10 @@ module ot_uart_rx
   assign stop_last_sample = (stop1_sample && !brk_now && !cfg_i.two_stop) || stop2_sample;
   `OT_ASSERT(a_no_hunt_on_low_line, stop_last_sample && !line_i |=> state_q == RX_LINE_WAIT)
   // A frame ending on a low stop sample never leads straight back to HUNT.
-  `OT_ASSERT(a_resync_after_framing, done_o && !samp_val && !brk_o |=> state_q == RX_LINE_WAIT)
+  `OT_ASSERT(a_resync_after_framing, done_o && !stop_val && !brk_o |=> state_q == RX_LINE_WAIT)
+  `OT_ASSERT(a_tcnt_after_stop_end, stop_end |=> tcnt_q == '0)
   `OT_ASSERT(a_bit_idx_range, bit_idx_q <= NbMax - BitIdxW'(1))
-  `OT_ASSERT(a_strobe_in_stop1, strobe_o |-> state_q == RX_STOP1 && tick_i)
+  `OT_ASSERT(a_strobe_in_stop1, strobe_o |-> state_q == RX_STOP1 && stop_due)
   `OT_ASSERT(a_one_event, $onehot0({start_detect, false_start, bit_sample, par_sample,
                                     stop1_sample, stop2_sample}))
   `OT_ASSERT(a_class_with_strobe, par_err_o || framing_o || brk_o |-> strobe_o)
@@ -779,15 +818,15 @@ module ot_uart_rx
   // The idle flag is raised only at an idle point: no frame in progress.
   `OT_ASSERT(a_idle_at_idle_point, idle_o |-> state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})
   // A sample is settled in the one cycle after a data, parity or
-  // re-qualification sample tick; stop samples are never deferred.
+  // re-qualification sample tick; stop samples in their decision cycle.
   logic late_source;
   logic any_event;
   assign late_source = bit_sample || par_sample || requal_sample;
-  assign any_event   = late_source || stop1_sample || stop2_sample || start_detect;
+  assign any_event   = late_source || stop_tick || stop1_sample || stop2_sample || start_detect;
   `OT_ASSERT(a_late_one_cycle, late_fix_q |=> !late_fix_q)
   `OT_ASSERT(a_late_after_sample, late_fix_q |-> $past(late_source))
   `OT_ASSERT(a_late_kind, late_fix_q |-> !(late_start_q && late_par_q))
-  `OT_ASSERT(a_stop_not_deferred, stop1_sample || stop2_sample |=> !late_fix_q)
+  `OT_ASSERT(a_stop_not_late_fixed, stop_tick || stop_due |=> !late_fix_q)
   `OT_ASSERT(a_late_no_event, late_fix_q |-> !any_event)
   // A false start outside START is the settled re-qualification, and only
   // in the cycle after its tick.
