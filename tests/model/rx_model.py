@@ -10,7 +10,7 @@ import copy
 from bisect import bisect_right
 from dataclasses import dataclass, field
 
-from model.ot_types import ACC_W, PAR_NONE, TS_SYNC_LATENCY, TS_W
+from model.ot_types import ACC_W, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
 from model.trig_model import clamp_ch_cfg
 
 HUNT, START, DATA, PARITY, STOP1, STOP2, BREAK_WAIT, LINE_WAIT = range(8)
@@ -269,11 +269,17 @@ class RxFrame:
     """One frame the receiver followed. A frame dropped across an arm (spec
     4.4) has ``dropped`` set; its data_done_cycle and strobe_cycle are those
     raised before the clear (-1 once suppressed), done_cycle is always -1 and
-    line_done_cycle is where it would have completed."""
+    line_done_cycle is where it would have completed. stop_tick_cycle is
+    where the line brought the first stop sample tick, dropped or not."""
     start_cycle: int = 0        # HUNT -> START cycle
     data_done_cycle: int = -1   # cycle after the last data sample
-    strobe_cycle: int = -1      # first stop sample
-    done_cycle: int = -1        # frame complete; frame_valid from the next cycle
+    stop_tick_cycle: int = -1   # first stop sample tick, at both OVERSAMPLE values
+    # stop strobe (strobe_o): the first stop sample tick at 16x, the cycle
+    # after it at 8x, where the next clock sample has settled that sample
+    strobe_cycle: int = -1
+    # frame complete, frame_valid from the next cycle: the strobe of a
+    # one-stop frame or a break, the second stop's decision cycle otherwise
+    done_cycle: int = -1
     ts: int = 0                 # edge register copied at start (not corrected)
     edge_cycle: int = -1        # cycle that loaded that edge value (-1: reset value)
     dropped: int = 0
@@ -314,6 +320,10 @@ class _RxEngine:
         # (cycle, "parity", value at the tick, settled value) or (cycle,
         # "start", that sample)
         self.late_fixes = []
+        # 8x stop samples whose vote was a newest run at the tick, settled by
+        # the next clock sample (spec 4.3): (decision cycle, 1 or 2 for the
+        # first or second stop, value at the tick, settled value).
+        self.late_stops = []
         # Completions with the last stop sample 1 on a low filtered line
         # (spec 4.3, STOP1 and STOP2): LINE_WAIT, not HUNT.
         self.stop_high_line_low = []
@@ -358,6 +368,10 @@ class _RxEngine:
         # A newest run decided by the next cycle's sync (spec 4.3): None,
         # ("data", bit), ("parity",) or ("start",).
         late_fix = None
+        # An 8x stop sample taken at its tick and decided in the next cycle
+        # (spec 4.3): None or (1 or 2 for the first or second stop, the vote
+        # kept at the tick, whether it was a newest run).
+        stop_due = None
         # Spec 4.4: the edge register's value is stale once a ts_clear cycle
         # came in or after the cycle that loaded it; a frame is stale once it
         # started on a stale value or a ts_clear cycle came while it runs. A
@@ -383,6 +397,44 @@ class _RxEngine:
             next_tick = acc.next_tick_after(-1)
         elif tick_list:
             next_tick = tick_list[0]
+
+        def stop_strobe(frame, cfg, data, parity_bit, stop_sample, line_now, cycle):
+            """The stop strobe (spec 4.3 STOP1, 4.5): classification, the hit,
+            trigger and capt of this cycle; returns the next state."""
+            self._classify(frame, cfg, data, parity_bit, stop_sample)
+            if frame.dropped:
+                frame.trigger = 0       # no strobe: no hit, no trigger
+            elif hit_at is not None:
+                frame.trigger = int(bool(hit_at(cycle)))
+            else:
+                if hit_of is not None:
+                    frame.hit = int(bool(hit_of(frame, self)))
+                else:
+                    frame.hit = int(bool(cfg.trig_parity_en and frame.parity_err)
+                                    or bool(cfg.trig_framing_en and frame.stop1_err)
+                                    or bool(cfg.trig_break_en and frame.brk))
+                fire = 1 if fire_at is None else int(bool(fire_at(cycle)))
+                frame.trigger = frame.hit & fire
+            if not frame.dropped and capture_at is not None:
+                frame.capt = int(bool(capture_at(cycle)))
+            if not frame.dropped:
+                frame.strobe_cycle = cycle
+            if frame.brk:
+                self._complete(frame, cycle)
+                return BREAK_WAIT
+            if cfg.two_stop:
+                return STOP2
+            following = self._after_frame(stop_sample, line_now, cycle)
+            self._complete(frame, cycle)
+            return following
+
+        def second_stop(frame, stop_sample, line_now, cycle):
+            """The second stop decision (spec 4.3 STOP2); returns the next state."""
+            if stop_sample == 0:
+                frame.framing_err = 1
+            following = self._after_frame(stop_sample, line_now, cycle)
+            self._complete(frame, cycle)
+            return following
 
         cycle = 0
         while cycle < end_cycle:
@@ -418,6 +470,8 @@ class _RxEngine:
                     self.late_fixes.append((cycle, "start", sync_now))
                     late_false_start = sync_now == 1
                 late_fix = None
+            # -- the stop sample of the last tick, at 8x decided in this cycle
+            stop_now, stop_due = stop_due, None
             sync_fall = fall_index < len(sync_falls) and sync_falls[fall_index] == cycle
             if sync_fall:
                 fall_index += 1
@@ -483,6 +537,23 @@ class _RxEngine:
                 idle_ticks = 0
                 frame = None
                 new_state = HUNT
+            elif stop_now is not None:
+                # 8x (spec 4.3): the cycle after a stop sample tick decides
+                # it, settled or not; the stop strobe of the first stop bit
+                # and the decision cycle of the second
+                which, kept, late = stop_now
+                stop_sample = sync_now if late else kept
+                if late:
+                    self.late_stops.append((cycle, which, kept, sync_now))
+                if which == 1:
+                    new_state = stop_strobe(frame, cur_cfg, data, parity_bit, stop_sample,
+                                            line_now, cycle)
+                    # a tick here counts towards the second stop sample,
+                    # which stays one bit after the first
+                    tcnt = 1 if tick and new_state == STOP2 else 0
+                else:
+                    new_state = second_stop(frame, stop_sample, line_now, cycle)
+                    tcnt = 0
             elif state == HUNT:
                 if tick and line_now == 1:
                     idle_ticks = min(idle_ticks + 1, IDLE_TICKS_MAX)
@@ -557,41 +628,19 @@ class _RxEngine:
                         late_fix = ("parity",)
                     tcnt = 0
                     new_state = STOP1
-                elif state == STOP1:
-                    self._classify(frame, cur_cfg, data, parity_bit, bv)
-                    if frame.dropped:
-                        frame.trigger = 0       # no strobe: no hit, no trigger
-                    elif hit_at is not None:
-                        frame.trigger = int(bool(hit_at(cycle)))
-                    else:
-                        if hit_of is not None:
-                            frame.hit = int(bool(hit_of(frame, self)))
-                        else:
-                            frame.hit = int(
-                                bool(cur_cfg.trig_parity_en and frame.parity_err)
-                                or bool(cur_cfg.trig_framing_en and frame.stop1_err)
-                                or bool(cur_cfg.trig_break_en and frame.brk))
-                        fire = 1 if fire_at is None else int(bool(fire_at(cycle)))
-                        frame.trigger = frame.hit & fire
-                    if not frame.dropped and capture_at is not None:
-                        frame.capt = int(bool(capture_at(cycle)))
-                    if not frame.dropped:
-                        frame.strobe_cycle = cycle
+                elif state in (STOP1, STOP2):
+                    # a stop sample tick: decided here at 16x; at 8x the vote
+                    # and whether it is a newest run are kept for the next cycle
                     tcnt = 0
-                    if frame.brk:
-                        new_state = BREAK_WAIT
-                        self._complete(frame, cycle)
-                    elif cur_cfg.two_stop:
-                        new_state = STOP2
+                    if state == STOP1:
+                        frame.stop_tick_cycle = cycle
+                    if self.os == 8:
+                        stop_due = (1 if state == STOP1 else 2, bv, newest)
+                    elif state == STOP1:
+                        new_state = stop_strobe(frame, cur_cfg, data, parity_bit, bv, line_now,
+                                                cycle)
                     else:
-                        new_state = self._after_frame(bv, line_now, cycle)
-                        self._complete(frame, cycle)
-                elif state == STOP2:
-                    if bv == 0:
-                        frame.framing_err = 1
-                    tcnt = 0
-                    new_state = self._after_frame(bv, line_now, cycle)
-                    self._complete(frame, cycle)
+                        new_state = second_stop(frame, bv, line_now, cycle)
                 elif state == BREAK_WAIT:
                     # tcnt == OS-1 here: the OS-th consecutive high tick, or low
                     if line_now == 1:
@@ -650,7 +699,7 @@ class _RxEngine:
             if new_state != state:
                 self.state_changes.append((cycle + 1, new_state))
             changed = new_state != state or line_changed or cfg_changed or holds_start
-            changed = changed or lock_due or late_fix is not None
+            changed = changed or lock_due or late_fix is not None or stop_due is not None
             state = new_state
 
             # -- the next cycle in which anything can happen
@@ -767,6 +816,7 @@ class RxModel:
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
         self.late_fixes = self.engine.late_fixes
+        self.late_stops = self.engine.late_stops
         self.line_changes = self.engine.line_changes
         self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
@@ -803,6 +853,7 @@ class UartRxModel:
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
         self.late_fixes = self.engine.late_fixes
+        self.late_stops = self.engine.late_stops
         self.dropped = self.engine.dropped
         self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
@@ -862,7 +913,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # The filter: cnt, line (line_q), fw (flip_wait), pre (pre[0], pre[1]);
     # its prev is sync_prev. The 8x vote: hist, phist, age.
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
-                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=4, enew=0, fix=None,
+                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=4, enew=0, fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
                 high=HIGH_TICKS_MAX, early=1, lock=0, tick_lock=0)
@@ -885,6 +936,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     unlocked_loads = []
     # Completions with the last stop sample 1 on a low filtered line.
     stop_high_line_low = []
+    # 8x stop samples settled by the next clock sample: (decision cycle,
+    # 1 or 2, value at the tick, settled value).
+    late_stops = []
     # Per cycle: the tick and the synchronized line; and the ticks with a
     # low sample right after three high ones that reset no age (no start
     # edge loaded since the last reset: a high run the edge lock kept).
@@ -947,6 +1001,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         nxt = dict(regs)
         nxt["fstale"] = int(gate)
         nxt["fix"] = None
+        nxt["sdue"] = None
         nxt["dd"] = 0
         # Frame register (spec 4.5, 4.4): a completion loads it; else a
         # handshake or a ts_clear cycle empties it.
@@ -1044,10 +1099,62 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 line_wait_held.append(cycle)
         if state == LINE_WAIT and regs["sync"] == 1 and regs["sync_prev"] == 0:
             line_wait_pulses.append(cycle)
+
+        # The stop decisions: at the tick at 16x, in the cycle after it at 8x.
+        def complete(stop_sample):
+            """The frame completes in this cycle; the next state after a
+            last stop sample ``stop_sample``."""
+            frame.line_done_cycle = cycle
+            frame.good = int(not (frame.parity_err or frame.framing_err or frame.brk))
+            if gate:
+                dropped.append(frame)
+            else:
+                frame.done_cycle = cycle
+                frames.append(frame)
+                assert not regs["fv"] or ready_now, "frame register overwritten"
+                nxt["fv"], nxt["freg"] = 1, frame
+            if stop_sample and not line:
+                stop_high_line_low.append(cycle)
+            return HUNT if stop_sample and line else LINE_WAIT
+
+        def strobe(stop_sample):
+            """The stop strobe: classification, hit, trigger, capt; the next state."""
+            _RxEngine._classify(frame, cfg, regs["data"], regs["par"], stop_sample)
+            if not gate:
+                frame.strobe_cycle = cycle
+                frame.hit = int(bool(cfg.trig_parity_en and frame.parity_err)
+                                or bool(cfg.trig_framing_en and frame.stop1_err)
+                                or bool(cfg.trig_break_en and frame.brk))
+                frame.trigger = frame.hit & int(bool(fire(cycle)))
+                frame.capt = int(bool(capture(cycle)))
+            if frame.brk:
+                complete(0)
+                return BREAK_WAIT
+            if cfg.two_stop:
+                return STOP2
+            return complete(stop_sample)
+
+        def second(stop_sample):
+            """The second stop decision; the next state."""
+            frame.framing_err |= int(not stop_sample)
+            return complete(stop_sample)
+
+        stop_due = regs["sdue"]
         if late_false_start:
             # the start's newest run ended on its tick: a false start here
             nxt.update(state=HUNT, idle=0)
             false_starts.append(cycle)
+        elif stop_due is not None:
+            # 8x: the cycle after a stop sample tick decides that sample
+            which, kept, late = stop_due
+            stop_sample = regs["sync"] if late else kept
+            if late:
+                late_stops.append((cycle, which, kept, regs["sync"]))
+            if which == 1:
+                nxt["state"] = strobe(stop_sample)
+                nxt["tcnt"] = int(bool(tick) and nxt["state"] == STOP2)
+            else:
+                nxt.update(state=second(stop_sample), tcnt=0)
         elif state == HUNT:
             nxt["tcnt"] = 0
             if tick and line:
@@ -1109,47 +1216,18 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 if newest:
                     nxt["fix"] = ("parity",)
             elif state == STOP1:
-                _RxEngine._classify(frame, cfg, regs["data"], regs["par"], bv)
-                if not gate:
-                    frame.strobe_cycle = cycle
-                    frame.hit = int(bool(cfg.trig_parity_en and frame.parity_err)
-                                    or bool(cfg.trig_framing_en and frame.stop1_err)
-                                    or bool(cfg.trig_break_en and frame.brk))
-                    frame.trigger = frame.hit & int(bool(fire(cycle)))
-                    frame.capt = int(bool(capture(cycle)))
+                frame.stop_tick_cycle = cycle
                 nxt["tcnt"] = 0
-                if frame.brk or not cfg.two_stop:
-                    frame.line_done_cycle = cycle
-                    frame.good = int(not (frame.parity_err or frame.framing_err or frame.brk))
-                    if gate:
-                        dropped.append(frame)
-                    else:
-                        frame.done_cycle = cycle
-                        frames.append(frame)
-                        assert not regs["fv"] or ready_now, "frame register overwritten"
-                        nxt["fv"], nxt["freg"] = 1, frame
-                if frame.brk:
-                    nxt["state"] = BREAK_WAIT
-                elif cfg.two_stop:
-                    nxt["state"] = STOP2
+                if oversample == 8:
+                    nxt["sdue"] = (1, bv, newest)
                 else:
-                    nxt["state"] = HUNT if bv and line else LINE_WAIT
-                    if bv and not line:
-                        stop_high_line_low.append(cycle)
+                    nxt["state"] = strobe(bv)
             elif state == STOP2:
-                frame.framing_err |= int(not bv)
-                frame.line_done_cycle = cycle
-                frame.good = int(not (frame.parity_err or frame.framing_err or frame.brk))
-                if gate:
-                    dropped.append(frame)
+                nxt["tcnt"] = 0
+                if oversample == 8:
+                    nxt["sdue"] = (2, bv, newest)
                 else:
-                    frame.done_cycle = cycle
-                    frames.append(frame)
-                    assert not regs["fv"] or ready_now, "frame register overwritten"
-                    nxt["fv"], nxt["freg"] = 1, frame
-                nxt.update(tcnt=0, state=HUNT if bv and line else LINE_WAIT)
-                if bv and not line:
-                    stop_high_line_low.append(cycle)
+                    nxt["state"] = second(bv)
         if flag and state == LINE_WAIT:
             line_wait_pending.append(cycle)
         if adopt_now:
@@ -1158,7 +1236,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             adopts.append(cycle)
         # keep the synchronizer values of this cycle; the rest advance
         for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "age", "enew",
-                    "fix",
+                    "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
                     "par",
@@ -1172,14 +1250,15 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
                      starts=starts, age_resets=age_resets, ticks=ticks_seen, sync=sync_seen,
                      kept_runs=kept_runs, stop_high_line_low=stop_high_line_low,
+                     late_stops=late_stops,
                      unlocked_loads=unlocked_loads,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
 
-FIELDS_CMP = ("start_cycle", "data_done_cycle", "strobe_cycle", "done_cycle", "ts",
-              "edge_cycle", "line_done_cycle", "data", "parity_err", "framing_err",
-              "stop1_err", "brk", "gap", "good", "trigger", "hit", "capt")
+FIELDS_CMP = ("start_cycle", "data_done_cycle", "stop_tick_cycle", "strobe_cycle",
+              "done_cycle", "ts", "edge_cycle", "line_done_cycle", "data", "parity_err",
+              "framing_err", "stop1_err", "brk", "gap", "good", "trigger", "hit", "capt")
 
 
 def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(),
@@ -1208,6 +1287,8 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
     assert model.adopt_cycles == adopts, (trial, model.adopt_cycles, adopts)
     assert model.engine.starts == trace["starts"], (trial, "starts or leads differ",
                                                     model.engine.starts, trace["starts"])
+    assert model.engine.late_stops == trace["late_stops"], (
+        trial, "settled stop samples differ", model.engine.late_stops, trace["late_stops"])
     assert model.engine.stop_high_line_low == trace["stop_high_line_low"], (
         trial, "completions on a low line differ", model.engine.stop_high_line_low,
         trace["stop_high_line_low"])
@@ -1924,14 +2005,539 @@ def _clear_check(count=300):
     return count
 
 
+# Rates of the stop-pulse streams, all at ACC_W 32: 115,200 baud at 8x (a
+# tick period of 54.254 clocks), a tick period of 3.3 clocks, and one of 1.7
+# clocks, under two, so that ticks come on consecutive cycles.
+STOP_PULSE_ACC_W = 32
+STOP_PULSE_RATES = {"p54.254": 79_164_837, "p3.3": round((1 << 32) / 3.3),
+                    "p1.7": round((1 << 32) / 1.7)}
+# What a frame of the stop-pulse streams carries on its stop bits: a pulse
+# of the other level on exactly the three tick samples that end at a stop
+# sample's tick, from the clock of the first to the clock of the third
+# (the shape of a pulse under two ticks that reaches three tick samples,
+# spec 4.2), low in a high first stop bit (a zero frame too, which it would
+# turn into a break) or second stop bit, high in a low first stop bit of a
+# frame with a framing error or of a break, or in a low second stop bit; the
+# one stop bit of a frame, after a low bit, with five votes that hold three
+# high ones apart (0, 1, 1, 0, 1), which the filter has not yet passed in
+# the decision cycle (8x only); or nothing.
+STOP_PULSE_SHAPES = ("low_on_stop1", "low_on_stop1_zero", "low_on_stop2",
+                     "high_on_stop1_framing", "high_on_stop1_break", "high_on_stop2",
+                     "vote_high_line_low", "clean")
+
+
+def _stop_sample_tick(ticks, first_low, position, oversample):
+    """Index in ``ticks`` of the sample tick of bit ``position`` (0 the start
+    bit) of a frame on a clean line, from the spec's tables (4.3): the filter
+    flips on the third low tick sample, the HUNT->START cycle follows it,
+    tick 1 is the first tick after that cycle (a tick in that cycle is not
+    counted), the lead is 0, and data bit k is sampled on tick 12 + 8k at 8x
+    or 24 + 16k at 16x, the later positions each one bit on."""
+    hunt_to_start = ticks[first_low + 2] + 1
+    tick_one = bisect_right(ticks, hunt_to_start)
+    number = 4 + 8 * position if oversample == 8 else 8 + 16 * position
+    return tick_one + number - 1
+
+
+def _stop_pulse_trial(rng, rate, oversample=None, two_stop=None, shape_list=None):
+    """Frames on the tick grid (each bit edge ``lag`` clocks before its first
+    tick sample) at the named rate, each carrying one of STOP_PULSE_SHAPES,
+    back to back or with idle bits between them; a frame with a stop pulse
+    always starts on a clean line, so its samples are where the spec's
+    tables put them. ``shape_list``: every shape of it in that order (with
+    clean frames put in where a start is not clean), else random shapes.
+    Returns (oversample, pending copies, rx_i transitions, end cycle, ticks,
+    plan): per frame a dict with the shape, the fields expected from the
+    bits sent, and, for a clean start, the tick indices of its first and
+    its last stop sample."""
+    from model.ot_types import ChCfg
+    if oversample is None:
+        oversample = 8 if rng.random() < 0.8 else 16
+    baud_inc = STOP_PULSE_RATES[rate]
+    cfg = ChCfg(enable=1, data_bits=rng.randint(5, 9), parity=rng.randint(0, 2),
+                two_stop=rng.randint(0, 1) if two_stop is None else two_stop,
+                trig_framing_en=1, trig_break_en=1, baud_inc=baud_inc)
+    adopt = rng.randint(0, 5)
+    pend = [(adopt, cfg)]
+    period = (1 << STOP_PULSE_ACC_W) / baud_inc
+    queue = list(shape_list) if shape_list is not None else None
+    # a clean frame may have to precede each listed one
+    count = 2 * len(queue) if queue is not None else rng.randint(3, 6)
+    has_parity = cfg.parity != PAR_NONE
+    stop1 = 1 + cfg.data_bits + has_parity          # bit position of the first stop
+    last_stop = stop1 + cfg.two_stop
+    horizon_ticks = count * (last_stop + 6) * oversample + 8 * oversample
+    ticks = tick_cycles([(adopt + 1, baud_inc)], int(horizon_ticks * period) + adopt + 8,
+                        STOP_PULSE_ACC_W)
+    shapes = [shape for shape in STOP_PULSE_SHAPES
+              if (cfg.two_stop or "stop2" not in shape)
+              and (oversample == 8 and not cfg.two_stop or shape != "vote_high_line_low")]
+    levels, plan = [], []
+    pos, clean = 3 * oversample, True
+    for _ in range(count):
+        if queue is not None and not queue:
+            break
+        if not clean:
+            shape = "clean"
+        elif queue is not None:
+            shape = queue.pop(0)
+        else:
+            shape = rng.choice(shapes)
+        data = rng.getrandbits(cfg.data_bits)
+        if shape in ("low_on_stop1_zero", "high_on_stop1_break"):
+            data = 0
+        bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
+        if has_parity:
+            odd = cfg.parity == PAR_ODD
+            bits.append((bin(data).count("1") + odd) % 2)
+            if shape == "high_on_stop1_break":
+                bits[-1] = 0            # a break has its parity bit 0 too
+        stops = [1] * (1 + cfg.two_stop)
+        if shape in ("high_on_stop1_framing", "high_on_stop1_break"):
+            stops = [0] * len(stops)
+            if shape == "high_on_stop1_framing" and not any(bits[1:]):
+                bits[1] = 1             # not a break
+        elif shape == "high_on_stop2":
+            stops[1] = 0
+        elif shape == "vote_high_line_low":
+            bits[-1] = 0                # a low bit before the stop bit
+        bits += stops
+        # The fields the receiver must give, from the bits sent (spec 4.3).
+        sent_data = sum(bit << k for k, bit in enumerate(bits[1:1 + cfg.data_bits]))
+        parity_bit = bits[stop1 - 1] if has_parity else 0
+        brk = int(sent_data == 0 and parity_bit == 0 and bits[stop1] == 0)
+        ones = bin(sent_data).count("1") + parity_bit
+        parity_err = int(has_parity and ones % 2 != (cfg.parity == PAR_ODD) and not brk)
+        framing_err = int(not brk and (bits[stop1] == 0 or bits[last_stop] == 0))
+        lag = rng.randint(0, max(0, int(period) - 2))
+
+        def edge(index):
+            return max(ticks[index] - lag, ticks[index - 1] + 1)
+
+        for position, level in enumerate(bits):
+            if shape == "vote_high_line_low" and position == last_stop:
+                level = 0               # low up to the votes' pattern
+            levels.append((edge(pos + oversample * position), level))
+        item = dict(shape=shape, want=(sent_data, parity_err, framing_err, brk), clean=clean,
+                    first_low=pos, pulse=None)
+        if clean:
+            item["stop1_tick"] = _stop_sample_tick(ticks, pos, stop1, oversample)
+            item["last_tick"] = item["stop1_tick"] + (0 if brk else oversample * cfg.two_stop)
+        if shape.startswith(("low_on", "high_on")):
+            which = 2 if shape.endswith("stop2") else 1
+            sample = item["stop1_tick"] + oversample * (which - 1)
+            level = 1 - bits[stop1 + which - 1]
+            levels += [(ticks[sample - 2], level), (ticks[sample] + 1, 1 - level)]
+            item["pulse"] = (which, sample, level)
+        elif shape == "vote_high_line_low":
+            # the votes are the sample's tick and the four before it
+            sample = item["last_tick"]
+            levels += [(edge(sample - 3), 1), (edge(sample - 1), 0), (edge(sample), 1)]
+        plan.append(item)
+        after = pos + oversample * len(bits)
+        # A pulse on the last stop bit, and whether its sample is the bit's
+        # last tick (8x, a tick in the HUNT->START cycle): then the next bit
+        # must not start with the pulse's level, which would join it.
+        on_last = item["pulse"] is not None and item["pulse"][0] == 1 + cfg.two_stop
+        tight = on_last and item["pulse"][1] == after - 1
+        if bits[-1] == 0:
+            # the low stop bit goes on for up to a bit more, then two to
+            # three idle bits (BREAK_WAIT needs a bit time high)
+            low_more = rng.randint(1 if tight else 0, oversample)
+            levels.append((edge(after + low_more), 1))
+            pos, clean = after + low_more + oversample * rng.randint(2, 3), True
+        else:
+            idle = rng.choice([0, 0, 1, 2]) if shape != "vote_high_line_low" else 2
+            idle = max(idle, int(tight))
+            # a low pulse at the end of the last stop bit, straight into the
+            # next start bit, leaves that start on an unclean line
+            pos, clean = after + oversample * idle, idle > 0 or not on_last
+    end = ticks[pos] + 2
+    levels = normalize(levels)
+    return oversample, pend, [(c - 1, level) for c, level in levels], end, ticks, plan
+
+
+def _stop_pulse_check(count_fast=150):
+    """Target 3 on the stop samples (spec 4.3): on stop-pulse streams
+    (_stop_pulse_trial) at each of STOP_PULSE_RATES, the event model against
+    the per-clock simulation, every frame as sent (the pulse changes no stop
+    sample: no framing error, no break, no frame lost or added), every
+    pulse's stop sample settled by the next clock sample in the decision
+    cycle at 8x, and for frames on a clean line the first stop sample tick,
+    the stop strobe (the tick at 16x, the cycle after it at 8x) and the
+    completion (the strobe, or the second stop's decision cycle) where the
+    spec's tables put them. Must exercise every shape at every rate at 8x,
+    pulses under 2P clocks at every rate, a tick in an 8x strobe cycle that
+    goes to STOP2, and a last stop sample 1 on a low filtered line. At the
+    slowest rate, whose streams are long, three streams: every shape in
+    turn at 8x with one stop bit and with two, and a random one at 16x.
+    Returns the counts."""
+    import random
+    from collections import Counter
+    cover = Counter()
+    for rate in STOP_PULSE_RATES:
+        rng = random.Random(f"rx-model-self-check-stop-pulse-{rate}")
+        if rate == "p54.254":
+            runs = [dict(oversample=8, two_stop=stops, shape_list=[
+                shape for shape in STOP_PULSE_SHAPES
+                if ("stop2" in shape) <= stops and (shape == "vote_high_line_low") <= (not stops)])
+                for stops in (0, 1)] + [dict(oversample=16)]
+        else:
+            runs = [{}] * count_fast
+        for trial, how in enumerate(runs):
+            oversample, pend, transitions, end, ticks, plan = _stop_pulse_trial(rng, rate, **how)
+            label = f"stop pulse {rate} {trial}"
+            model = RxModel(oversample, STOP_PULSE_ACC_W)
+            for item in pend:
+                model.set_cfg(*item)
+            trace, frames = _compare(label, model, pend, transitions, end, oversample,
+                                     lambda c: 3 + 2 * c)
+            got = [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
+            assert got == [item["want"] for item in plan], (label, plan, got)
+            late = 1 if oversample == 8 else 0
+            two_stop = pend[0][1].two_stop
+            want_late, want_low_line = [], []
+            for item, frame in zip(plan, frames):
+                cover[f"{item['shape']}_os{oversample}_{rate}"] += 1
+                if not item["clean"]:
+                    continue
+                stop_tick = ticks[item["stop1_tick"]]
+                assert frame.stop_tick_cycle == stop_tick, (label, frame, item)
+                assert frame.strobe_cycle == stop_tick + late, (label, frame, item)
+                assert frame.done_cycle == ticks[item["last_tick"]] + late, (label, frame, item)
+                if late and two_stop and not frame.brk and ticks[item["stop1_tick"] + 1] \
+                        == stop_tick + 1:
+                    cover[f"tick_in_strobe_to_stop2_{rate}"] += 1
+                if item["shape"] == "vote_high_line_low":
+                    want_low_line.append(ticks[item["last_tick"]] + 1)
+                if item["pulse"] is not None:
+                    which, sample, level = item["pulse"]
+                    if late:
+                        want_late.append((ticks[sample] + 1, which, level, 1 - level))
+                    if ticks[sample] - ticks[sample - 2] < 2 * (1 << STOP_PULSE_ACC_W) \
+                            / STOP_PULSE_RATES[rate]:
+                        cover[f"under_2p_os{oversample}_{rate}"] += 1
+            assert model.late_stops == want_late, (label, model.late_stops, want_late)
+            assert model.stop_high_line_low == want_low_line, (
+                label, model.stop_high_line_low, want_low_line)
+            cover["stop_high_line_low"] += len(want_low_line)
+    wanted = [f"{shape}_os8_{rate}" for shape in STOP_PULSE_SHAPES
+              for rate in STOP_PULSE_RATES] + [
+        f"under_2p_os8_{rate}" for rate in STOP_PULSE_RATES] + [
+        "under_2p_os16_p3.3", "tick_in_strobe_to_stop2_p1.7", "stop_high_line_low"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"stop-pulse cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+# What a frame of the back-to-back pulse streams carries (spec 4.3, 4.4): one
+# pulse of the other level on three tick samples inside one bit, from the
+# clock of the first to the clock of the third, with the next frame right
+# behind or one idle bit later. At 8x (bit indices 0..7, the sample on index
+# 6 for a frame placed for its raw start edge): on the last stop bit ending
+# on its sample tick, so that the next start edge follows under two tick
+# samples of high line; on the last stop bit ending one to three ticks
+# before it; on the first of two stop bits; on a data or parity bit; or
+# nothing. At 16x (indices 0..15, the sample on index 10 or, after a pulse
+# that left the filter's count short, 9): on the last stop bit ending on
+# index 14, one tick sample before the next start edge; on the last stop
+# bit ending on index 10; on a data or parity bit; or nothing.
+BACK_TO_BACK_SHAPES = {
+    8: ("last_stop_on_tick", "last_stop_early", "first_stop", "data", "none"),
+    16: ("last_stop_end", "last_stop_on_tick", "data", "none"),
+}
+BACK_TO_BACK_WEIGHTS = {8: (4, 2, 1, 3, 1), 16: (3, 1, 2, 1)}
+
+
+def _back_to_back_trial(rng, rate, oversample, two_stop=None, data_bits=None, parity=None,
+                        shape_list=None):
+    """Frames on the tick grid (each bit edge ``lag`` clocks before its first
+    tick sample) at the named rate of STOP_PULSE_RATES, all sent good, each
+    with one of BACK_TO_BACK_SHAPES, mostly back to back. ``shape_list``:
+    those shapes in that order, back to back, else three to six random ones.
+    Returns (pending copies, rx_i transitions, end cycle, ticks, plan): per
+    frame a dict with the shape, the fields expected, the tick index of its
+    first low tick sample, the cycle in which sync_i falls for its start
+    bit, the cycle in which it falls for its pulse (or None), and whether
+    the previous frame's pulse lies on its last stop bit right before it."""
+    from model.ot_types import ChCfg
+    baud_inc = STOP_PULSE_RATES[rate]
+    cfg = ChCfg(enable=1, trig_framing_en=1, trig_break_en=1, baud_inc=baud_inc,
+                data_bits=rng.randint(5, 9) if data_bits is None else data_bits,
+                parity=rng.randint(0, 2) if parity is None else parity,
+                two_stop=rng.randint(0, 1) if two_stop is None else two_stop)
+    if oversample == 16 or not cfg.two_stop:
+        assert shape_list is None or "first_stop" not in shape_list
+    adopt = rng.randint(0, 5)
+    pend = [(adopt, cfg)]
+    period = (1 << STOP_PULSE_ACC_W) / baud_inc
+    shapes = list(shape_list) if shape_list is not None else [
+        rng.choices(BACK_TO_BACK_SHAPES[oversample], BACK_TO_BACK_WEIGHTS[oversample])[0]
+        for _ in range(rng.randint(3, 6))]
+    if not cfg.two_stop:
+        shapes = [shape if shape != "first_stop" else "data" for shape in shapes]
+    has_parity = cfg.parity != PAR_NONE
+    stop1 = 1 + cfg.data_bits + has_parity
+    last_stop = stop1 + cfg.two_stop
+    ticks = tick_cycles([(adopt + 1, baud_inc)],
+                        int(((len(shapes) + 1) * (last_stop + 2) + 6) * oversample * period)
+                        + adopt + 8, STOP_PULSE_ACC_W)
+    sample_index = 6 if oversample == 8 else 10
+    levels, plan = [], []
+    pos, behind_pulse = 3 * oversample, False
+    for shape in shapes:
+        data = 0 if rng.random() < 0.2 else rng.getrandbits(cfg.data_bits)
+        bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
+        if has_parity:
+            bits.append((bin(data).count("1") + (cfg.parity == PAR_ODD)) % 2)
+        bits += [1] * (1 + cfg.two_stop)
+        lag = rng.randint(0, max(0, int(period) - 2))
+
+        def edge(index):
+            return max(ticks[index] - lag, ticks[index - 1] + 1)
+
+        for position, level in enumerate(bits):
+            levels.append((edge(pos + oversample * position), level))
+        # the pulse: its bit position and the bit index of its last tick sample
+        pulse = {"last_stop_on_tick": (last_stop, sample_index),
+                 "last_stop_early": (last_stop, rng.randint(3, 5)),
+                 "last_stop_end": (last_stop, 14),
+                 "first_stop": (stop1, rng.randint(3, 6)),
+                 "data": (rng.randint(1, stop1 - 1), rng.randint(3, oversample - 2)),
+                 "none": None}[shape]
+        item = dict(shape=shape, want=(data, 0, 0, 0), first_low=pos, start_edge=edge(pos),
+                    pulse_fall=None, pulse=pulse, behind_pulse=behind_pulse)
+        if pulse is not None:
+            position, last = pulse
+            end_tick = pos + oversample * position + last
+            level = 1 - bits[position]
+            levels += [(ticks[end_tick - 2], level), (ticks[end_tick] + 1, 1 - level)]
+            if level == 0:
+                item["pulse_fall"] = ticks[end_tick - 2]
+        plan.append(item)
+        idle = 0 if shape_list is not None or rng.random() < 0.8 else 1
+        behind_pulse = idle == 0 and pulse is not None and pulse[0] == last_stop
+        pos += oversample * (len(bits) + idle)
+    end = ticks[pos + 2 * oversample]
+    levels = normalize(levels)
+    return pend, [(c - 1, level) for c, level in levels], end, ticks, plan
+
+
+# A stream of one channel at 8x, ACC_W 32, 8N1, bits of 434 clocks (115,200
+# baud), with a low pulse of 109 samples over exactly the three tick samples
+# 10364, 10418, 10472 that end at 0xFF's first stop sample tick, 0x7E right
+# behind it, and a second such pulse in 0x7E's stop bit with 0xA5 right
+# behind: cycles are clock edges after reset release, rx_i sample e applied
+# before edge e (sync_i in cycle m is sample m-1), the configuration adopted
+# in cycle 0, frames by first low sample.
+LOCK_STREAM_INC = 79_164_797
+LOCK_STREAM_BIT = 434
+LOCK_STREAM_FRAMES = ((1879, 0x11), (6219, 0xFF), (10559, 0x7E), (14899, 0xA5))
+LOCK_STREAM_PULSES = ((10363, 10471), (14541, 14649))
+LOCK_STREAM_STOP_TICKS = (10364, 10418, 10472)
+
+
+def _high_run_passes(ticks, rise, fall):
+    """Spec 4.4: a high run of sync from cycle ``rise`` to ``fall - 1``
+    clears the edge lock when it holds three tick samples and one clock
+    more, before the first of them or after the third."""
+    first = bisect_right(ticks, rise - 1)
+    inside = ticks[first:first + 3]
+    if len(inside) < 3 or inside[2] > fall - 1:
+        return False
+    return rise < inside[0] or inside[2] < fall - 1
+
+
+def _start_edges(sync_transitions, ticks):
+    """The falling edges of sync that load the edge register (spec 4.4) on a
+    channel enabled from before the first of them: a falling edge loads
+    while the lock is clear, a load sets the lock, and a high run that
+    passes (_high_run_passes) clears it."""
+    loads, lock, rise = [], False, 0
+    for cycle, level in normalize(sync_transitions):
+        if level == 1:
+            rise = cycle
+            continue
+        if lock and _high_run_passes(ticks, rise, cycle):
+            lock = False
+        if not lock:
+            loads.append(cycle)
+            lock = True
+    return loads
+
+
+def _placed_first_tick(ticks, frame):
+    """Spec 4.3 at 8x: the tick index for which a frame's samples are
+    placed, max(A, E - 4), A the first low tick sample at or after its start
+    edge, E the last tick before its HUNT->START cycle."""
+    first_low = bisect_right(ticks, frame.edge_cycle - 1)
+    last_before = bisect_right(ticks, frame.start_cycle - 1) - 1
+    return max(first_low, last_before - 4)
+
+
+def _lock_stream_check():
+    """The stream above: the event model against the per-clock simulation,
+    the three ticks where the stream puts them, 0xFF's first stop sample on
+    the last of them. The edge lock clears only on a high run the filter
+    passes (spec 4.4), and the high run between the pulse and 0x7E's start
+    edge is under two tick samples: 0x7E's timestamp is the pulse's edge
+    (the cycle after its first low sample, ts = cycle), every other frame's
+    its own start edge. Every frame's first stop sample tick is where the
+    spec places it for that edge (spec 4.3, _placed_first_tick): tick 8 * 9
+    + 6 from its first low tick sample for a frame on its own edge. 0x11,
+    0xFF and 0xA5 as sent; 0x7E, with a pulse in the frame before it and in
+    itself, is not asserted. Returns the frames' (data, parity_err,
+    framing_err, brk, timestamp) list."""
+    from model.ot_types import ChCfg
+    cfg = ChCfg(enable=1, baud_inc=LOCK_STREAM_INC, trig_framing_en=1, trig_break_en=1)
+    pend = [(0, cfg)]
+    transitions = []
+    for first_low, data in LOCK_STREAM_FRAMES:
+        bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+        transitions += [(first_low + LOCK_STREAM_BIT * k, level) for k, level in enumerate(bits)]
+    for low_from, low_to in LOCK_STREAM_PULSES:
+        transitions += [(low_from, 0), (low_to + 1, 1)]
+    end = LOCK_STREAM_FRAMES[-1][0] + 12 * LOCK_STREAM_BIT
+    model = RxModel(8, STOP_PULSE_ACC_W)
+    for item in pend:
+        model.set_cfg(*item)
+    trace, frames = _compare("lock stream", model, pend, transitions, end, 8, lambda c: c)
+    ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+    assert set(LOCK_STREAM_STOP_TICKS) <= set(ticks), "the stream's ticks moved"
+    assert len(frames) == len(LOCK_STREAM_FRAMES), ("lock stream", frames)
+    edges = [first_low + 1 for first_low, _ in LOCK_STREAM_FRAMES]
+    edges[2] = LOCK_STREAM_PULSES[0][0] + 1
+    assert edges == [max(c for c in _start_edges([(c + 1, level) for c, level in transitions],
+                                                  ticks) if c <= first_low + 1)
+                     for first_low, _ in LOCK_STREAM_FRAMES], "the stream's edges moved"
+    assert [(f.edge_cycle, f.ts) for f in frames] == [(c, c) for c in edges], (
+        "lock stream", frames)
+    for index in (0, 1, 3):
+        got = (frames[index].data, frames[index].parity_err, frames[index].framing_err,
+               frames[index].brk)
+        assert got == (LOCK_STREAM_FRAMES[index][1], 0, 0, 0), ("lock stream", frames[index])
+    for frame, (first_low, _) in zip(frames, LOCK_STREAM_FRAMES):
+        placed = _placed_first_tick(ticks, frame)
+        if frame.edge_cycle == first_low + 1:
+            assert placed == bisect_right(ticks, first_low), ("lock stream", frame)
+        assert frame.stop_tick_cycle == ticks[placed + 8 * 9 + 6], ("lock stream", frame)
+    assert frames[1].stop_tick_cycle == LOCK_STREAM_STOP_TICKS[-1]
+    return [(f.data, f.parity_err, f.framing_err, f.brk, f.ts) for f in frames]
+
+
+def _back_to_back_check(count_fast=100):
+    """Back-to-back pulse streams (_back_to_back_trial) at 115,200 baud (a
+    tick period of 54.254 clocks, two listed streams at 8x and one random
+    at 16x) and at a tick period of 3.3 clocks (random, 8x and 16x), and
+    the stream of _lock_stream_check: the event model against the per-clock
+    simulation. Every frame's timestamp is the last falling edge at or
+    before its start edge that loads the edge register (_start_edges, spec
+    4.4): the pulse's edge for a frame behind a low pulse on the last stop
+    bit with no passing high run between them, its own start edge
+    otherwise. At 8x its first stop sample tick, stop strobe and completion
+    are where the spec's tables put them for that edge (spec 4.3,
+    _placed_first_tick): on its own edge, for its first low tick sample; on
+    the pulse's edge, zero to three ticks earlier. Every frame as sent,
+    except that at 8x a frame with a pulse right behind a frame whose pulse
+    lies on its last stop bit, sampled for the pulse's edge, may not be:
+    such frames are counted (not_as_sent, of pulse_behind_stop_pulse_os8),
+    and nothing else may differ. Must
+    exercise every shape at both rates at 8x, a second pulse in a frame
+    behind a stop pulse on its data and its stop bits, frames on the
+    pulse's edge at both rates at 8x and at 16x, and the leads 0 and 2
+    behind a pulse. Returns the counts."""
+    import random
+    from collections import Counter
+    cover = Counter()
+    lock_frames = _lock_stream_check()
+    cover["lock_stream_frames"] = len(lock_frames)
+    cover["lock_stream_not_as_sent"] = sum(
+        got[:4] != (data, 0, 0, 0) for got, (_, data) in zip(lock_frames, LOCK_STREAM_FRAMES))
+    runs = {"p54.254": [
+        dict(oversample=8, two_stop=0, data_bits=8, parity=0, shape_list=[
+            "last_stop_on_tick", "last_stop_on_tick", "data", "last_stop_on_tick",
+            "last_stop_early", "last_stop_on_tick", "none"]),
+        dict(oversample=8, two_stop=1, data_bits=7, parity=1, shape_list=[
+            "first_stop", "last_stop_on_tick", "last_stop_on_tick", "data", "last_stop_early",
+            "none"]),
+        dict(oversample=16)],
+        "p3.3": [dict(oversample=8 if k % 5 else 16) for k in range(count_fast)]}
+    for rate, how_list in runs.items():
+        rng = random.Random(f"rx-model-self-check-back-to-back-{rate}")
+        for trial, how in enumerate(how_list):
+            oversample = how["oversample"]
+            pend, transitions, end, ticks, plan = _back_to_back_trial(rng, rate, **how)
+            label = f"back to back {rate} {trial}"
+            model = RxModel(oversample, STOP_PULSE_ACC_W)
+            for item in pend:
+                model.set_cfg(*item)
+            trace, frames = _compare(label, model, pend, transitions, end, oversample,
+                                     lambda c: 3 + 2 * c)
+            assert len(frames) == len(plan), (label, plan, frames)
+            cfg = pend[0][1]
+            stop1 = 1 + cfg.data_bits + (cfg.parity != PAR_NONE)
+            last_stop = stop1 + cfg.two_stop
+            lead_of = dict(model.starts)
+            loads = _start_edges([(c + 1, level) for c, level in transitions], ticks)
+            for item, frame in zip(plan, frames):
+                cover[f"{item['shape']}_os{oversample}_{rate}"] += 1
+                behind = item["behind_pulse"]
+                got = (frame.data, frame.parity_err, frame.framing_err, frame.brk)
+                if behind and item["pulse"] is not None:
+                    cover[f"pulse_behind_stop_pulse_os{oversample}"] += 1
+                if got != item["want"]:
+                    assert oversample == 8 and behind and item["pulse"] is not None, (
+                        label, item, frame)
+                    cover["not_as_sent"] += 1
+                edge_cycle = max(c for c in loads if c <= item["start_edge"])
+                own_edge = edge_cycle == item["start_edge"]
+                assert own_edge or behind, (label, item, frame)
+                assert frame.edge_cycle == edge_cycle, (label, item, frame)
+                assert frame.ts == (3 + 2 * edge_cycle) % (1 << TS_W), (label, item, frame)
+                if not own_edge:
+                    cover[f"edge_from_pulse_os{oversample}_{rate}"] += 1
+                if oversample == 8:
+                    first = item["first_low"]
+                    placed = _placed_first_tick(ticks, frame)
+                    if own_edge:
+                        assert placed == first, (label, item, frame)
+                    else:
+                        assert first - 3 <= placed <= first, (label, item, frame)
+                        cover[f"placed_early_{first - placed}"] += 1
+                    stop_tick = ticks[placed + 8 * stop1 + 6]
+                    assert frame.stop_tick_cycle == stop_tick, (label, item, frame)
+                    assert frame.strobe_cycle == stop_tick + 1, (label, item, frame)
+                    done = stop_tick if frame.brk else ticks[placed + 8 * last_stop + 6]
+                    assert frame.done_cycle == done + 1, (label, item, frame)
+                    if behind:
+                        lead = lead_of[frame.start_cycle]
+                        cover[f"behind_lead_{lead}".replace("-", "minus")] += 1
+                        if item["pulse"] is not None:
+                            where = "stop" if item["pulse"][0] >= stop1 else "data"
+                            cover[f"second_pulse_on_{where}_{rate}"] += 1
+    wanted = [f"{shape}_os8_{rate}" for shape in BACK_TO_BACK_SHAPES[8]
+              for rate in ("p54.254", "p3.3")] + [
+        f"{shape}_os16_p3.3" for shape in BACK_TO_BACK_SHAPES[16]] + [
+        f"second_pulse_on_{where}_{rate}" for where in ("stop", "data")
+        for rate in ("p54.254", "p3.3")] + [
+        "edge_from_pulse_os8_p54.254", "edge_from_pulse_os8_p3.3", "edge_from_pulse_os16_p3.3",
+        "behind_lead_0", "behind_lead_2"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"back-to-back cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
 def _self_check(count=300, resync_count=200, start_edge_count=60):
     """Event model against the per-clock simulation on random short streams,
     then on streams aimed at LINE_WAIT (framing errors with long low stop
     bits), then on streams aimed at the start-edge lock (high runs of three
     tick samples after a false start), then on streams with falling edges
-    while the channel is disabled and a start edge soon after the enable;
-    the second set must exercise every LINE_WAIT path, the third every
-    release case of the lock, the fourth every disabled kind."""
+    while the channel is disabled and a start edge soon after the enable,
+    then on streams with pulses on the stop samples, then on streams with
+    one pulse per frame and the next frame right behind; the second set must
+    exercise every LINE_WAIT path but the completion on a low filtered line,
+    which the stop-pulse streams place, the third every release case of
+    the lock, the fourth every disabled kind."""
     import random
     from collections import Counter
     from model.ot_types import ChCfg, baud_inc_for
@@ -1976,7 +2582,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
                                  oversample, lambda c: 7 + 5 * c)
         _line_wait_cover(trace, frames, oversample, int(oversample * tick), cover)
     wanted = ("from_STOP1", "from_STOP2", "held_over_a_bit", "pulse_filtered", "edge_held",
-              "adopted_in_line_wait", "good_frame_after", "stop_high_line_low")
+              "adopted_in_line_wait", "good_frame_after")
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"LINE_WAIT paths not exercised: {missing} ({dict(cover)})"
     _self_check.line_wait_cover = dict(cover)
@@ -2012,6 +2618,8 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
         f"a high run from the clock before its first tick sample held the lock ({edge_cover})"
     _self_check.start_edge_cover = dict(edge_cover)
     _self_check.disabled_edge_cover = _disabled_edge_check()
+    _self_check.stop_pulse_cover = _stop_pulse_check()
+    _self_check.back_to_back_cover = _back_to_back_check()
     _clear_check()
     _self_check.clear_cover = _clear_check.cover
     _self_check.start_estimate_cover = _start_estimate_check()
@@ -2053,5 +2661,12 @@ if __name__ == "__main__":
           f"{_self_check.adopt_cover}), and the LINE_WAIT streams: "
           f"{_self_check.line_wait_cover}, the start-edge streams: "
           f"{_self_check.start_edge_cover}, the ts_clear streams: {_self_check.clear_cover}, "
-          f"the start-estimate streams: {_self_check.start_estimate_cover}, and the "
-          f"disabled-edge streams: {_self_check.disabled_edge_cover}")
+          f"the start-estimate streams: {_self_check.start_estimate_cover}, the "
+          f"disabled-edge streams: {_self_check.disabled_edge_cover}, the stop-pulse "
+          f"streams: {_self_check.stop_pulse_cover}, and the back-to-back pulse streams: "
+          f"{_self_check.back_to_back_cover}")
+    back_to_back = _self_check.back_to_back_cover
+    print(f"8x frames with a pulse right behind a pulse on the last stop bit, not received "
+          f"as sent: {back_to_back.get('not_as_sent', 0)} of "
+          f"{back_to_back.get('pulse_behind_stop_pulse_os8', 0)} in the back-to-back streams, "
+          f"{back_to_back['lock_stream_not_as_sent']} of 1 in the lock stream")
