@@ -353,9 +353,11 @@ clock before the first of the three, else in the next cycle through
 ``line = sync``, which the receiver sees in the same cycle as it would a flip
 at the tick. So ``line`` is the same in every cycle as the plain counter's on
 a clean line, and bit centres are preserved. A pulse next to a real edge
-does move that edge's flip: up to four ticks later (a pulse of the old level
-in the first samples of the new bit) or two earlier (a pulse of the new
-level just before the edge). At OVERSAMPLE = 16 the sample point, eight
+does move that edge's flip: up to five ticks later (a pulse of the old level
+in the first samples of the new bit; five when the edge falls on a tick's
+clock, so that the flip waits for the clock after the third tick, and the
+pulse begins on that clock) or two earlier (a pulse of the new level just
+before the edge). At OVERSAMPLE = 16 the sample point, eight
 ticks from either edge, absorbs that; at OVERSAMPLE = 8 it would not, and the
 receiver takes its bit values from the synchronized line instead (section
 4.3, "Sampling at OVERSAMPLE = 8").
@@ -583,9 +585,9 @@ per frame (either level):
   value holds while the bit's own samples fill indices 2..6, i.e. with its
   leading edge up to 2 ticks late and its trailing edge up to 1 tick early;
   with the pulse outside the five, the window may move by -4..+3 ticks.
-* At the start edge: the pulse moves the estimated edge by -3..+2 ticks
-  (the filter's flip alone would move by -2..+4), inside the -4..+3 the
-  data windows allow, one tick to spare each way.
+* At the start edge: the pulse moves the estimated edge by -3..+3 ticks
+  (the filter's flip alone would move by -2..+5), inside the -4..+3 the
+  data windows allow.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.

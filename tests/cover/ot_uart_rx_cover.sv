@@ -49,6 +49,7 @@ module ot_uart_rx_cover
     input logic                             high_early_q,
     input logic                             edge_stale_q,
     input logic                             samp_val,
+    input logic                             stop_val,
     input logic                             late_data,
     input logic                             late_false_start,
     input logic    [             DataW-1:0] data_q,
@@ -321,6 +322,20 @@ module ot_uart_rx_cover
   if (1) begin : g_late_kept
     cp_rx_late_fix_data :
     cover property (@(posedge clk_i) disable iff (!rst_ni) late_data && data_late == data_q);
+  end
+  // At 8x a stop sample whose vote ends in a bare run on its own tick is
+  // settled by the next clock sample in its decision cycle: it differs from
+  // the vote kept at the tick (a pulse under two ticks outvoted nothing), or
+  // keeps it. The kept vote lives in the receiver's 8x vote block.
+  if (OVERSAMPLE == 8) begin : g_late_stop_changed
+    cp_rx_late_stop :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.stop_due_q && g_vote.stop_late_q
+                    && stop_val != g_vote.stop_vote_q);
+  end
+  if (OVERSAMPLE == 8) begin : g_late_stop_kept
+    cp_rx_late_stop :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.stop_due_q && g_vote.stop_late_q
+                    && stop_val == g_vote.stop_vote_q);
   end
   // A re-qualification left to the next clock sample, which is high: a false
   // start one cycle after the tick.

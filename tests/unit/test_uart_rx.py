@@ -23,9 +23,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
-from model.rx_model import (BREAK_WAIT, HUNT, IDLE_STATES, LINE_WAIT, START, FrameRegister,
-                            Levels, UartRxModel, glitch_filter_run, inflight_cycles,
-                            ts_clear_window)
+from model.rx_model import (BREAK_WAIT, HUNT, IDLE_STATES, LINE_WAIT, START, STOP1, STOP2,
+                            FrameRegister, Levels, PhaseAccumulator, UartRxModel,
+                            glitch_filter_run, inflight_cycles, ts_clear_window)
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 OS = PARAMS.get("OVERSAMPLE", 16)
@@ -309,9 +309,10 @@ def check_reset_outputs(dut, label):
     assert read_int(dut.idle_o) == 1, f"{label}: idle_o not 1 with an idle line"
 
 
-async def drive(dut, exp, label, stop_at=None):
+async def drive(dut, exp, label, stop_at=None, seen=None):
     """Drive each cycle's inputs right after its rising edge, then compare every
-    output with the model once the cycle has settled."""
+    output with the model once the cycle has settled. ``seen``: a dict that
+    collects the cycles with strobe_o, framing_o, brk_o and done_o high."""
     end = exp.end if stop_at is None else stop_at
     prev = {}
     counts = {"frames": 0}
@@ -349,6 +350,11 @@ async def drive(dut, exp, label, stop_at=None):
             want = (frame.parity_err, frame.stop1_err, frame.brk)
             assert got == want, f"{where}: strobe par/framing/brk {got}, model {want}"
         done = read_int(dut.done_o)
+        if seen is not None:
+            for name, value in (("strobe", strobe), ("framing", read_int(dut.framing_o)),
+                                ("brk", read_int(dut.brk_o)), ("done", done)):
+                if value:
+                    seen.setdefault(name, []).append(cycle)
         frame = exp.done.get(cycle)
         assert done == int(frame is not None), f"{where}: done_o {done}, model {1 - done}"
         if frame is not None:
@@ -1249,3 +1255,545 @@ async def start_edge_held_through_start_pulse(dut):
     dut._log.info("%d frames kept their first falling edge through a start-bit pulse, %d on a "
                   "stale edge dropped", held, dropped)
     dut._log.info("cover: cp_rx_start_edge_held")
+
+
+# ------------------------------------------------------ the stop decision
+# Tick grids of the stop-decision tests, (name, ACC_W, baud_inc): 115,200
+# baud from the 50 MHz clock (P = 54.254 clocks at 8x, 27.127 at 16x) and a
+# tick period of 3.3 clocks (26.4 clocks a bit at 8x).
+STOP_GRIDS = {8: [("P 54.254", 32, 79_164_837), ("P 3.3", 32, 1_301_505_241)],
+              16: [("P 27.127", 24, 618_475), ("P 3.3", 32, 1_301_505_241)]}
+SETTLE = int(OS == 8)       # the stop decision cycle: the tick at 16x, the cycle after at 8x
+
+
+class GridStimulus(Stimulus):
+    """Ticks of a phase accumulator of ``acc_w`` bits stepped by ``baud_inc``
+    (spec 3), a tick period of 2^acc_w / baud_inc clocks; without them a
+    tick in every cycle. ``plans`` holds, per intended frame, where
+    check_stop_decisions finds its stop samples (None: not placed)."""
+
+    def __init__(self, rng, acc_w=None, baud_inc=None):
+        super().__init__(rng)
+        self.acc = PhaseAccumulator(acc_w, baud_inc) if acc_w else None
+        self.plans = []
+
+    def _tick(self, index):
+        if self.acc is None:
+            return super()._tick(index)
+        while len(self.ticks) <= index:
+            last = self.ticks[-1] if self.ticks else 4
+            self.ticks.append(self.acc.next_tick_after(last))
+        return self.ticks[index]
+
+    def plain(self, data, kind="ok", placed=True):
+        """Stimulus.frame with its plan; ``placed``: it starts on a clean high line."""
+        first_low = self.position
+        self.frame(data, kind)
+        low_last = kind == "break" or kind.startswith("stop2") or (
+            kind.startswith("stop1") and not self.cfg.two_stop)
+        self.plans.append(self._plan(first_low, int(not low_last)) if placed else None)
+
+    def _plan(self, first_low, last_stop):
+        cfg = self.cfg
+        return first_low, 1 + cfg.data_bits + (cfg.parity != PAR_NONE), cfg.two_stop, last_stop
+
+
+def sample_tick_index(stim, first_low, position):
+    """Index in stim.ticks of the sample tick of bit ``position`` (0: the
+    start bit) of a frame whose start bit is first sampled low on tick
+    ``first_low`` after a clean high line (spec 4.2, 4.3): the filter flips
+    on the third low tick sample, the HUNT->START cycle follows that tick (a
+    tick in it is not counted), and the sampling table counts HALF + OS x
+    position ticks from there (at 8x with a lead of 0)."""
+    start_cycle = stim._tick(first_low + 2) + 1
+    uncounted = int(stim._tick(first_low + 3) == start_cycle)
+    return first_low + 2 + uncounted + OS // 2 + OS * position
+
+
+def align_short_pulse(stim, position, period):
+    """Idle ticks until, for a frame started now, the three tick samples that
+    end at bit ``position``'s sample tick span less than two tick periods:
+    a pulse from the clock of the first through the clock of the third then
+    lasts under 2P (spec 4.2, "Pulses under two ticks")."""
+    while True:
+        sample = sample_tick_index(stim, stim.position, position)
+        if stim._tick(sample) - stim._tick(sample - 2) < 2 * period:
+            return
+        stim.idle(1)
+
+
+def shaped_frame(stim, data, kind, stops, shape_at, shape="pulse", beyond=0):
+    """One frame under stim.cfg on a clean high line, its stop bits at the
+    levels ``stops``, and in bit ``shape_at`` (a position, 0 the start bit)
+    one of two shapes around that bit's sample tick. "pulse": the other level
+    on exactly the three tick samples that end at the sample tick, from the
+    clock of the first through the clock of the third and ``beyond`` clock
+    samples more. "late_rise": the other level from the bit's start through
+    the clock before the first of those three samples. ``kind``: the record
+    check_intended expects. Returns the tick index of the pulse's first
+    sample."""
+    cfg = stim.cfg
+    bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
+    if cfg.parity != PAR_NONE:
+        bits.append(parity_bit(data, cfg.parity))
+    bits += stops
+    assert len(stops) == 1 + cfg.two_stop and stim.level == 1
+    first_low = stim.position
+    before = len(stim.sync)
+    pulse_first = None
+    for position, bit in enumerate(bits):
+        if position == 1:
+            stim.start_edges.append([c for c, level in stim.sync[before:] if level == 0][0])
+        if position != shape_at:
+            stim.hold(bit, OS)
+            continue
+        sample = sample_tick_index(stim, first_low, position)
+        pulse_first = sample - 2
+        offset = pulse_first - stim.position
+        if shape == "pulse":
+            stim.hold(bit, offset)
+            stim.hold(1 - bit, 3, at=stim._tick(pulse_first))
+            stim.hold(bit, OS - offset - 3, at=stim._tick(sample) + 1 + beyond)
+        else:
+            stim.hold(1 - bit, offset)
+            stim.hold(bit, OS - offset, at=stim._tick(pulse_first))
+    stim.intended.append((data, kind))
+    last = len(bits) - 1
+    if kind == "break":
+        last_stop = 0
+    elif shape_at == last and shape == "pulse" and beyond:
+        last_stop = 1 - stops[-1]
+    else:
+        last_stop = stops[-1]
+    stim.plans.append(stim._plan(first_low, last_stop))
+    return pulse_first
+
+
+def check_stop_decisions(exp, stim, label, seen):
+    """Spec 4.3 and 5.2 from the tick grid, independent of the model: each
+    placed frame's stop strobe (with framing_o and brk_o) one cycle after its
+    first stop sample tick at 8x, at that tick at 16x; its completion
+    (done_o) there, or likewise at the second stop sample tick, one bit
+    later; the state entered from the decision cycle. The model's frames
+    and the cycles drive saw (``seen``) must show these. Returns the number
+    of frames placed."""
+    assert len(exp.frames) == len(stim.plans), f"{label}: frames not as sent"
+    placed = 0
+    for index, (frame, plan, (_, kind)) in enumerate(zip(exp.frames, stim.plans, stim.intended)):
+        if plan is None:
+            continue
+        first_low, stop_position, two_stop, last_stop = plan
+        where = f"{label}: frame {index} ({kind})"
+        stop_tick = stim.ticks[sample_tick_index(stim, first_low, stop_position)]
+        strobe = stop_tick + SETTLE
+        if two_stop and kind != "break":
+            done = stim.ticks[sample_tick_index(stim, first_low, stop_position + 1)] + SETTLE
+        else:
+            done = strobe
+        assert frame.stop_tick_cycle == stop_tick, f"{where}: model stop tick {frame}"
+        assert (frame.strobe_cycle, frame.done_cycle) == (strobe, done), \
+            f"{where}: model strobe/done {frame.strobe_cycle}/{frame.done_cycle}, " \
+            f"grid {strobe}/{done}"
+        want = BREAK_WAIT if kind == "break" else HUNT if last_stop and exp.line[done] else \
+            LINE_WAIT
+        states = (exp.state_at(done), exp.state_at(done + 1))
+        assert states == (STOP1 if done == strobe else STOP2, want), \
+            f"{where}: model states {states} around the decision cycle {done}"
+        assert strobe in seen.get("strobe", ()) and done in seen.get("done", ()), \
+            f"{where}: no strobe_o in cycle {strobe} or no done_o in cycle {done}"
+        flags = (strobe in seen.get("framing", ()), strobe in seen.get("brk", ()))
+        assert flags == (kind in ("stop1", "stop1_full"), kind == "break"), \
+            f"{where}: framing_o, brk_o at the strobe {flags}"
+        placed += 1
+    return placed
+
+
+async def run_stop_case(dut, stim, label, seed):
+    """Model run, the frames against the bytes sent, every output against
+    the model in every cycle; returns (expectation, cycles drive saw)."""
+    exp = stim.build(random.Random(f"{seed}-handshake"))
+    check_intended(dut, exp, stim, label)
+    seen = {}
+    taken = await drive(dut, exp, label, seen=seen)
+    assert taken == len(exp.taken), f"{label}: {taken} frames taken, model {len(exp.taken)}"
+    await release(dut)
+    return exp, seen
+
+
+# Pulses under two ticks on a stop sample: (parity, two_stop, data, stop bit
+# holding the pulse, the OVERSAMPLE values that run it at 115,200 baud as
+# well as at P = 3.3).
+STOP_PULSE_CASES = [
+    (PAR_NONE, 0, 0x5A, 1, (8, 16)),
+    (PAR_NONE, 0, 0x00, 1, (8, 16)),
+    (PAR_NONE, 1, 0x5A, 2, (8,)),
+    (PAR_EVEN, 0, 0x00, 1, ()),
+    (PAR_NONE, 1, 0x00, 1, ()),
+    (PAR_NONE, 1, 0x00, 2, ()),
+]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def stop_pulse_under_two_ticks(dut):
+    """cp_rx_late_stop (changed), target 3 in the stop bits (spec 4.3,
+    "Sampling at OVERSAMPLE = 8"): a low pulse shorter than two ticks on
+    exactly the three tick samples that end at a stop sample tick, from the
+    clock of the first through the clock of the third, in the first stop bit
+    of 8N1 frames 0x5A and 0x00 and of an 8E1 frame 0x00, in the second stop
+    bit of 8N2 frames 0x5A and 0x00 and the first of an 8N2 frame 0x00, each
+    followed right behind (no idle bit) by 0xA5. The stop sample stays high:
+    no framing error, no break, and the next frame is received as sent (at
+    8x on the pulse's falling edge, less than three ticks before its own,
+    spec 4.4). At P = 3.3 and at 115,200 baud (P = 54.254 clocks at 8x, the
+    first three cases; 27.127 at 16x, where the glitch filter alone removes
+    the pulse, the first two). Against the model in every cycle, the bytes
+    sent, and the stop decision cycles from the tick grid."""
+    rng = random.Random("uart-rx-stop-pulse")
+    await start(dut)
+    placed = 0
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        stim = GridStimulus(rng, acc_w, baud_inc)
+        stim.idle(2 * OS)
+        for parity, two_stop, data, stop, at_115200 in STOP_PULSE_CASES:
+            if grid.startswith("P 3.3") or OS in at_115200:
+                stim.set_cfg(data_bits=8, parity=parity, two_stop=two_stop)
+                stop_position = 1 + 8 + (parity != PAR_NONE) + stop - 1
+                period = (1 << acc_w) / baud_inc
+                last_bit = stop == 1 + two_stop
+                align_short_pulse(stim, stop_position, period)
+                pulse = shaped_frame(stim, data, "ok", [1] * (1 + two_stop), stop_position)
+                pulse_fall, pulse_rise = stim._tick(pulse), stim.sync[-1][0]
+                # The case is the one meant: low on three tick samples and on
+                # no clock sample beyond them, a pulse under two tick periods.
+                run_ticks = [t for t in stim.ticks if pulse_fall <= t < pulse_rise]
+                assert len(run_ticks) == 3 and run_ticks[-1] + 1 == pulse_rise
+                assert pulse_rise - 1 - pulse_fall < 2 * period
+                stim.plain(0xA5, placed=not (last_bit and OS == 8))
+                if OS == 8 and last_bit:
+                    # The edge lock holds since the pulse's falling edge.
+                    stim.start_edges[-1] = pulse_fall
+                stim.idle(OS)
+        label = f"stop pulse under two ticks, {grid}"
+        exp, seen = await run_stop_case(dut, stim, label, f"stop-pulse-{grid}")
+        placed += check_stop_decisions(exp, stim, label, seen)
+        assert not any(f.framing_err or f.brk for f in exp.frames), label
+    dut._log.info("stop pulses under two ticks: %d frames placed on the tick grid, none with a "
+                  "framing error or break", placed)
+    dut._log.info("cover: cp_rx_late_stop (changed)")
+
+
+# Stop samples that stay low, or that a run of three votes decides with the
+# clock after it on the run's level: (parity, two_stop, data, kind, stop
+# levels, bit of the shape counted back from the end (-1: the last stop bit;
+# None: no shape), shape, clock samples beyond the pulse, 8x only). A 16x
+# sample is the filtered line, so the shapes decided by the clock after the
+# tick exist only at 8x.
+STOP_LOW_CASES = [
+    (PAR_NONE, 0, 0x5A, "stop1", (1,), -1, "pulse", 1, True),
+    (PAR_NONE, 0, 0x5A, "ok", (1,), -1, "late_rise", 0, True),
+    (PAR_NONE, 0, 0x5A, "stop1", (0,), None, "", 0, False),
+    (PAR_NONE, 0, 0x5A, "stop1", (0,), -1, "pulse", 0, False),
+    (PAR_NONE, 1, 0x5A, "stop2", (1, 0), -1, "pulse", 0, False),
+    (PAR_NONE, 0, 0x00, "break", (0,), None, "", 0, False),
+    (PAR_NONE, 0, 0x00, "break", (0,), -1, "pulse", 0, False),
+    (PAR_EVEN, 1, 0x00, "break", (0, 0), -2, "pulse", 0, False),
+]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def stop_low_and_break_kept(dut):
+    """cp_rx_late_stop (kept and changed), spec 4.3: stop samples that are
+    low stay low, and a run of three votes ending on the stop sample tick
+    keeps its level when the clock after it has that level. 8N1 0x5A: the
+    stop bit low on three tick samples ending at its sample tick and one
+    clock more (a pulse over two ticks at 8x): framing error; the stop bit
+    low from its start through the clock before the first of the three tick
+    samples that end at its sample tick, high from that sample on (three
+    high votes, the clock before them low, the clock after them high): no
+    framing error. At both rates: a stop bit low for
+    the whole bit, also with a high pulse under two ticks on the three tick
+    samples that end at its sample tick (and in the second stop bit of
+    8N2): framing error; an all-zero 8N1 frame with its stop bit low, also
+    with such a pulse, and an 8E2 all-zero frame with the pulse in its first
+    stop bit: one break each. Each case on an idle line, at P = 3.3, against
+    the model in every cycle, the bytes sent, and the stop decision cycles
+    from the tick grid."""
+    rng = random.Random("uart-rx-stop-low")
+    await start(dut)
+    grid, acc_w, baud_inc = STOP_GRIDS[OS][1]
+    period = (1 << acc_w) / baud_inc
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.idle(2 * OS)
+    for parity, two_stop, data, kind, stops, shape_at, shape, beyond, os8_only in \
+            STOP_LOW_CASES:
+        if os8_only and OS != 8:
+            continue
+        stim.set_cfg(data_bits=8, parity=parity, two_stop=two_stop)
+        last = 1 + 8 + (parity != PAR_NONE) + two_stop
+        position = None if shape_at is None else last + 1 + shape_at
+        if position is not None and shape == "pulse" and not beyond:
+            align_short_pulse(stim, position, period)
+        stops = [0] * len(stops) if kind == "break" else list(stops)
+        shaped_frame(stim, data, kind, stops, position, shape or "pulse", beyond)
+        # A low stop bit ends at the bit's end; the line is high after it.
+        stim.idle(2 * OS + 2)
+        stim.plain(0xC3)
+        stim.idle(OS)
+    label = f"stop low and break kept, {grid}"
+    exp, seen = await run_stop_case(dut, stim, label, "stop-low")
+    placed = check_stop_decisions(exp, stim, label, seen)
+    dut._log.info("%s: %d frames placed on the tick grid, %d framing errors, %d breaks", label,
+                  placed, sum(f.framing_err for f in exp.frames), sum(f.brk for f in exp.frames))
+    dut._log.info("cover: cp_rx_late_stop (kept)")
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def stop_decision_ticks_every_cycle(dut):
+    """Spec 4.3, STOP1 and STOP2, with a tick in every cycle (a tick period
+    under two clocks): at 8x the stop strobe cycle of a two-stop frame is a
+    tick, which counts towards the second stop bit, so its sample comes one
+    bit (OS ticks) after the first; BREAK_WAIT (a break), LINE_WAIT (the
+    last stop sample low) and HUNT (back to back) are entered from the
+    decision cycle, the cycle after the stop sample tick at 8x, and the
+    next start is detected after it. 8N2 and 8N1 frames: good, first stop
+    bit low, second stop bit low or low to its end, the only stop bit low
+    to its end, break; each followed by a frame (right behind where the
+    receiver returns to HUNT). Against the model in every cycle, the bytes
+    sent, and the stop decision cycles from the tick count."""
+    rng = random.Random("uart-rx-stop-ticks-every-cycle")
+    await start(dut)
+    stim = GridStimulus(rng)
+    stim.idle(2 * OS)
+    cases = [(1, "ok", 0), (1, "stop1", OS), (1, "stop2", 2 * OS), (1, "stop2_full", 2 * OS),
+             (1, "break", 2 * OS), (0, "ok", 0), (0, "stop1_full", 2 * OS), (0, "break", 2 * OS)]
+    for two_stop, kind, idle in cases:
+        stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=two_stop)
+        stim.plain(0x00 if kind == "break" else 0x5A, kind)
+        stim.idle(idle)
+        stim.plain(0xA5)
+        stim.idle(2 * OS)
+    label = "stop decision, ticks every cycle"
+    exp, seen = await run_stop_case(dut, stim, label, "stop-every-cycle")
+    placed = check_stop_decisions(exp, stim, label, seen)
+    ticks = set(stim.ticks)
+    two_stop_frames = [f for f, (_, kind) in zip(exp.frames, stim.intended)
+                       if f.done_cycle != f.strobe_cycle]
+    assert two_stop_frames and all(f.strobe_cycle in ticks for f in two_stop_frames), label
+    states = [exp.state_at(f.done_cycle + 1) for f in exp.frames]
+    assert {BREAK_WAIT, LINE_WAIT, HUNT} <= set(states), f"{label}: states {states}"
+    dut._log.info("%s: %d frames placed, %d two-stop frames with a tick in the strobe cycle",
+                  label, placed, len(two_stop_frames))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def clear_at_stop_decision(dut):
+    """cp_arm_across_frame (receiver, stop decision), spec 4.4: ts_clear_i
+    for one cycle at a first or second stop sample tick, or in the cycle
+    after it (the 8x decision cycle). A frame still in progress is dropped
+    whole: at 8x every one of these; at 16x the frame has completed at its
+    last stop sample tick, so a clear in the cycle after it meets a frame
+    the packer takes in that cycle. A clear at the second stop bit leaves
+    the strobe raised before it. 8N1 and 8N2 frames, each followed by a kept
+    frame; outcomes fixed by the case list, at P = 3.3 and with a tick in
+    every cycle, against the model in every cycle."""
+    rng = random.Random("uart-rx-clear-at-stop")
+    await start(dut)
+    # (two_stop, stop sample, clock after its tick): dropped at 8x always, at 16x
+    # unless it is the cycle after the last stop sample tick.
+    cases = [(0, 1, 0), (0, 1, 1), (1, 1, 0), (1, 1, 1), (1, 2, 0), (1, 2, 1)]
+    grids = [STOP_GRIDS[OS][1], ("ticks every cycle", None, None)]
+    for grid, acc_w, baud_inc in grids:
+        stim = GridStimulus(rng, acc_w, baud_inc)
+        stim.idle(2 * OS)
+        clears, force_ready, want = [], {}, []
+        for two_stop, stop, after in cases:
+            stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=two_stop)
+            first_low = stim.position
+            stim.plain(rng.getrandbits(8) | 0x11)
+            stim.idle(2 * OS)
+            stim.plain(rng.getrandbits(8) | 0x11)
+            stim.idle(2 * OS)
+            m_stop = 1 + 8 + stop - 1
+            tick = stim.ticks[sample_tick_index(stim, first_low, m_stop)]
+            clears.append(tick + after)
+            completed = (OS == 16 and after and stop == 1 + two_stop)
+            want += ["kept" if completed else "dropped", "kept"]
+            # Each frame is taken as soon as it is offered.
+            done = stim.ticks[sample_tick_index(stim, first_low, 9 + two_stop)] + SETTLE
+            force_ready[done + 1] = 1
+        label = f"clear at the stop decision, {grid}"
+        exp = stim.build(random.Random(f"clear-stop-{grid}-handshake"), clears,
+                         force_ready=force_ready)
+        followed = sorted(exp.frames + exp.dropped, key=lambda f: f.start_cycle)
+        got = ["dropped" if f.dropped else "kept" for f in followed]
+        assert got == want and not exp.discarded, f"{label}: model {got}, cases {want}"
+        for (two_stop, stop, after), frame in zip(cases, followed[::2]):
+            if frame.dropped:
+                # A strobe raised before the clear stays; none from it on.
+                assert (frame.strobe_cycle >= 0) == (stop == 2 or OS == 16 and after), \
+                    (label, two_stop, stop, after, frame)
+        dropped = {index for index, outcome in enumerate(want) if outcome == "dropped"}
+        check_intended(dut, exp, stim, label, dropped)
+        seen = {}
+        taken = await drive(dut, exp, label, seen=seen)
+        assert taken == len(exp.taken) == want.count("kept"), f"{label}: {taken} frames taken"
+        assert not set(clears) & set(seen.get("strobe", []) + seen.get("done", [])), \
+            f"{label}: strobe_o or done_o in a clear cycle"
+        await release(dut)
+    dut._log.info("cover: cp_arm_across_frame (receiver, a clear at a stop sample tick or its "
+                  "decision cycle)")
+
+
+# ------------------------------------- stop pulses in back-to-back frames
+# 8N1 frames back to back, each with a low pulse under two ticks on the three
+# tick samples that end at its first stop sample tick; the frame right behind
+# such a frame carries a second pulse: (data, second pulse as (bit position,
+# ticks it ends before that bit's sample tick), "random" for a random place
+# drawn by back_to_back_stimulus, None for none). Three ticks before is where
+# a frame timed from the stop pulse's falling edge (lead 2, the filter
+# flipping a tick early) would take its sample, so a pulse there in a bit of
+# the other level than the bit before it would outvote that sample. A second
+# pulse in the stop bit (position 9) stands in for that frame's stop pulse.
+BACK_TO_BACK_FRAMES = [(0x11, None), (0xFF, (1, 3)), (0x7E, (9, 3)), (0xA5, None)]
+# Random bytes after them, per tick grid of STOP_GRIDS: few on the long
+# frames at 115,200 baud, more at P = 3.3.
+BACK_TO_BACK_RANDOM = (2, 8)
+BACK_TO_BACK_STOP = 9
+# Idle ticks ahead of a frame, at most a quarter bit, where the tick grid
+# puts a pulse's three tick samples two periods or more apart; at 8x up to
+# one keeps the high run after the previous stop pulse under three tick
+# samples.
+BACK_TO_BACK_IDLE_MAX = OS // 4
+
+
+def span_under_two_periods(stim, last, period):
+    """The tick samples last-2 .. last lie under two tick periods apart, so a
+    pulse from the clock of the first through the clock of the third lasts
+    under 2P (spec 4.2, "Pulses under two ticks")."""
+    return stim._tick(last) - stim._tick(last - 2) < 2 * period
+
+
+def pulsed_frame(stim, data, pulses):
+    """One 8N1 frame on a high line with ``pulses``, {bit position: ticks
+    back}: the other level on the three tick samples ending that many ticks
+    before the bit's sample tick (sample_tick_index), from the clock of the
+    first through the clock of the third. Returns the cycle of the start
+    edge and the (fall, rise) cycles of each pulse, in bit order."""
+    assert stim.level == 1 and stim.cfg.data_bits == 8 and stim.cfg.parity == PAR_NONE
+    bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+    first_low = stim.position
+    edges = []
+    for position, bit in enumerate(bits):
+        if position not in pulses:
+            stim.hold(bit, OS)
+        else:
+            last = sample_tick_index(stim, first_low, position) - pulses[position]
+            offset = last - 2 - stim.position
+            assert 0 < offset and offset + 3 <= OS
+            stim.hold(bit, offset)
+            stim.hold(1 - bit, 3, at=stim._tick(last - 2))
+            stim.hold(bit, OS - offset - 3, at=stim._tick(last) + 1)
+            edges.append((stim._tick(last - 2), stim._tick(last) + 1))
+        if position == 0:
+            start_edge = stim.sync[-1][0]
+    stim.start_edges.append(start_edge)
+    stim.intended.append((data, "ok"))
+    stim.plans.append(stim._plan(first_low, 1))
+    return start_edge, edges
+
+
+def back_to_back_stimulus(rng, acc_w, baud_inc, randoms):
+    """BACK_TO_BACK_FRAMES and ``randoms`` random bytes under the
+    rules above, each frame behind the previous one with the fewest idle
+    ticks that put every pulse of it under two tick periods. Returns the
+    stimulus and, per frame behind a stop pulse, (data, its second pulse,
+    idle ticks, tick samples of the high run from the stop pulse's rise to
+    the frame's start edge)."""
+    period = (1 << acc_w) / baud_inc
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+    stim.idle(2 * OS)
+    frames = BACK_TO_BACK_FRAMES + [(rng.getrandbits(8), "random")
+                                    for _ in range(randoms)]
+    behind, stop_rise = [], None
+    for data, second in frames:
+        assert (second is not None) == (stop_rise is not None) or second == "random"
+        if stop_rise is None:
+            second = None
+        bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+        idle = 0
+        while True:
+            first_low = stim.position + idle
+
+            def fits(position, back):
+                last = sample_tick_index(stim, first_low, position) - back
+                return span_under_two_periods(stim, last, period)
+
+            if second is None:
+                choice = None
+            elif second == "random":
+                early = [(m, 3) for m in range(1, BACK_TO_BACK_STOP + 1)
+                         if bits[m] != bits[m - 1] and fits(m, 3)]
+                own = [(m, 0) for m in range(1, BACK_TO_BACK_STOP) if fits(m, 0)]
+                choice = rng.choice(early + own) if early + own else "none"
+            else:
+                choice = second if fits(*second) else "none"
+            pulses = {} if choice in (None, "none") else dict([choice])
+            if choice != "none" and (BACK_TO_BACK_STOP in pulses or fits(BACK_TO_BACK_STOP, 0)):
+                break
+            idle += 1
+            assert stop_rise is None or idle <= BACK_TO_BACK_IDLE_MAX, \
+                f"no idle of {BACK_TO_BACK_IDLE_MAX} ticks or less fits frame {data:#x}"
+        stim.idle(idle)
+        if BACK_TO_BACK_STOP not in pulses:
+            pulses[BACK_TO_BACK_STOP] = 0
+        start_edge, edges = pulsed_frame(stim, data, pulses)
+        if stop_rise is not None:
+            high = sum(1 for t in stim.ticks if stop_rise <= t < start_edge)
+            behind.append((data, choice, idle, high))
+        stop_rise = edges[-1][1] if pulses[BACK_TO_BACK_STOP] == 0 else None
+    stim.idle(2 * OS)
+    return stim, behind
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def back_to_back_stop_pulses(dut):
+    """cp_rx_late_stop (changed) and cp_rx_negative_lead at 8x, spec 4.3 and
+    4.4, target 3: 8N1 frames 0x11, 0xFF, 0x7E, 0xA5 and random bytes back
+    to back, each with a low pulse under two ticks on the three tick samples
+    that end at its first stop sample tick, and the frame behind it with a
+    second pulse three ticks before a sample tick (in a bit of the other
+    level than the bit before it, or in the stop bit) or on a data bit's own
+    three tick samples (BACK_TO_BACK_FRAMES). Idle ticks, a quarter bit at
+    most, go ahead of a frame only where the tick grid would make a pulse
+    two periods or longer. Every frame as sent, no flags, each with the
+    timestamp of its own start edge: at 8x the stop decision on a high line
+    frees the edge register, also after a high run under three tick
+    samples; at 16x the high run after the pulse, five tick samples or
+    more, frees it by itself. At P = 3.3 and at 115,200 baud, against the
+    model in every cycle, the bytes sent, and the stop decision cycles from
+    the tick grid."""
+    rng = random.Random("uart-rx-back-to-back-stop-pulses")
+    await start(dut)
+    freed = placed = 0
+    for (grid, acc_w, baud_inc), randoms in zip(STOP_GRIDS[OS], BACK_TO_BACK_RANDOM):
+        stim, behind = back_to_back_stimulus(rng, acc_w, baud_inc, randoms)
+        label = f"back-to-back stop pulses, {grid}"
+        if OS == 16:
+            # Spec 4.4: a high run over three tick samples and one clock more.
+            assert all(high >= 4 for *_, high in behind), f"{label}: high runs {behind}"
+        # At 8x the case meant: start edges that no high run frees, only the
+        # stop decision before them.
+        short = sum(1 for *_, high in behind if high < 3)
+        assert OS == 16 or short >= 3, f"{label}: high runs {behind}"
+        exp, seen = await run_stop_case(dut, stim, label, f"back-to-back-{grid}")
+        placed += check_stop_decisions(exp, stim, label, seen)
+        assert not any(f.parity_err or f.framing_err or f.brk for f in exp.frames), label
+        dut._log.info("%s: %d frames, %d behind a stop pulse (data, second pulse, idle ticks, "
+                      "high tick samples before the start edge): %s", label, len(exp.frames),
+                      len(behind), behind)
+        freed += short
+    dut._log.info("back-to-back stop pulses: %d frames placed on the tick grid, %d start edges "
+                  "after a high run under three tick samples", placed, freed)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_late_stop (changed), cp_rx_negative_lead")

@@ -91,8 +91,8 @@ on two cores was not made. The tests of
   local run says so on one line and compiles uncached. Builds use random initial state
   (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on; each
   test has a fixed seed derived from its name. A test listed in
-  `tests/known_failures.txt` is reported but does not fail the run (none is
-  listed). Every run of `tests/run.py` writes `manifest.json` beside the
+  `tests/known_failures.txt` is reported but does not fail the run (one is
+  listed, a known issue below). Every run of `tests/run.py` writes `manifest.json` beside the
   builds (`build/test`, or `$OT_BUILD_DIR/test`): coverage on or off, the
   filters, each job with its result and its `coverage.dat` digest, the
   digest of every file of `rtl/` and `tests/` at the start, and any file
