@@ -940,6 +940,38 @@ class TickGrid:
         return self.ticks[index - count]
 
 
+def t3_off_clock(bench, time_ps):
+    """Sender changes keep 1 ns clear of the clock edges, at which the
+    pulses change (mid-cycle, on the falling edge)."""
+    time_ps = int(round(time_ps))
+    into_half = (time_ps - bench.edge0_ps) % (PERIOD_PS // 2)
+    if into_half < 1000:
+        time_ps += 1000 - into_half
+    elif into_half > PERIOD_PS // 2 - 1000:
+        time_ps += PERIOD_PS // 2 + 1000 - into_half
+    return time_ps
+
+
+async def t3_drive(bench, levels, pulses):
+    """The sender's (time in ps, level) changes and the inverting pulses
+    (first cycle in which the synchronized line shows it, clock samples),
+    each pulse edge at the moment sampled first by the rising edge of the
+    cycle before."""
+    events = [(time_ps, "level", level) for time_ps, level in levels]
+    for first, length in pulses:
+        for cycle in (first - 1, first + length - 1):
+            events.append((bench.edge0_ps + cycle * PERIOD_PS - PERIOD_PS // 2, "invert", 0))
+    for time_ps, kind, level in sorted(events):
+        wait = time_ps - now_ps()
+        if wait > 0:
+            await Timer(wait, unit="ps")
+        if kind == "level":
+            bench.line.value = level
+        else:
+            bench.line.inverted ^= 1
+            bench.line._update()
+
+
 def t3_frame_plan(combos):
     """The frames of a sweep as (combination of the idle pulse before the
     frame or None, {bit position: combination of its pulse}), positions 0
@@ -970,7 +1002,9 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
     before the bit's sample tick; on the idle line ``phase`` clocks after a
     tick. Lengths up to ceil(2P): pulses shorter than two ticks. No bit may
     change and no frame may start on the idle line (each frame's gap flag
-    is 1): against the bytes sent and the model."""
+    is 1): against the bytes sent and the model. A stop bit's pulse starts
+    on or after the tick four before its sample tick and ends before that
+    tick; t3_stop_sweep covers the three tick samples that end there."""
     rng = random.Random(seed)
     increment = t3_increment(rate)
     period = (1 << ACC_W_PARAM) / increment
@@ -990,20 +1024,8 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
     plan = t3_frame_plan(combos)
     lead = T3_IDLE_LEAD_TICKS[OS]
 
-    def time_of(cycle):
-        """A moment sampled first by the rising edge that starts ``cycle``."""
-        return bench.edge0_ps + cycle * PERIOD_PS - PERIOD_PS // 2
-
     def off_clock(time_ps):
-        """Sender changes keep 1 ns clear of the clock edges, at which the
-        pulses change (mid-cycle, on the falling edge)."""
-        time_ps = int(round(time_ps))
-        into_half = (time_ps - bench.edge0_ps) % (PERIOD_PS // 2)
-        if into_half < 1000:
-            time_ps += 1000 - into_half
-        elif into_half > PERIOD_PS // 2 - 1000:
-            time_ps += PERIOD_PS // 2 + 1000 - into_half
-        return time_ps
+        return t3_off_clock(bench, time_ps)
 
     sent, starts, clean_start, shifted = [], [], [], 0
     frame_pulses, frame_edges = [], []
@@ -1037,19 +1059,8 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
             moves_start |= first <= start_cycle
             pulses.append((first, length))
             in_frames += 1
-        events = [(t, "level", level) for t, level in
-                  zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] + [1])]
-        for first, length in pulses:
-            events += [(time_of(first - 1), "invert", 0), (time_of(first + length - 1), "invert", 0)]
-        for time_ps, kind, level in sorted(events):
-            wait = time_ps - now_ps()
-            if wait > 0:
-                await Timer(wait, unit="ps")
-            if kind == "level":
-                bench.line.value = level
-            else:
-                bench.line.inverted ^= 1
-                bench.line._update()
+        await t3_drive(bench, zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] + [1]),
+                       pulses)
         sent.append(data)
         starts.append(start_cycle)
         clean_start.append(not moves_start)
@@ -1077,9 +1088,9 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
                   "and ceil(2P): %d frames, %d pulses in them (%d moved earlier to stay in their "
                   "bit), %d on the idle line; %d records, %d frames with a changed bit or not "
                   "one record, %d after a frame started on the idle line (gap flag 0); first "
-                  "(frame, combinations): %s %s", label, len(combos), lengths[0], lengths[-1],
-                  limit, phases, repeats, len(extra), len(sent), in_frames, shifted, on_idle,
-                  len(bench.frames), len(changed), len(started), changed[:3], started[:3])
+                  "(frame, combinations): %s %s", label, len(lengths) * phases, lengths[0],
+                  lengths[-1], limit, phases, repeats, len(extra), len(sent), in_frames, shifted,
+                  on_idle, len(bench.frames), len(changed), len(started), changed[:3], started[:3])
     for index, _ in changed[:3]:
         dut._log.warning("%s: frame %d sent %#04x, received %s", label, index, sent[index],
                          received[index])
@@ -1166,6 +1177,213 @@ async def t3_sweep_fast_os8(dut):
     samples at every tick phase, 20 times over, each in the start bit, in
     three data or stop bits and on the idle line."""
     await t3_sweep(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-sweep-fast-os8")
+
+
+# ----------------------------------------- T3 on the stop samples (spec 4.3)
+# A pulse under two ticks reaches three tick samples only from the clock of
+# the first to the clock of the third (spec 4.2); for the three that end at a
+# stop sample tick, the clock after them is the stop decision's own sample at
+# 8x. Each stop-sample pulse starts on the clock of the tick two before the
+# sample tick ("first"), ends on the clock of the sample tick ("last") or on
+# the clock after it ("after"), or covers exactly those three tick samples
+# ("three", in a frame moved by whole ticks until they span floor(2P) clocks).
+T3_STOP_PLACEMENTS = ("first", "last", "after")
+T3_STOP_THREE_REPEATS = 4
+# Per stop-bit count, the levels sent in the stop positions of each kind of
+# frame; every stop position carries a pulse of the other level. A frame
+# with its second stop low carries zero data, so that a first stop read low
+# shows as a break.
+T3_STOP_KINDS = {1: ((1,), (0,)), 2: ((1, 1), (1, 0))}
+
+
+def t3_stop_pulse(placement, length, first_tick, sample_tick):
+    """(first cycle, clock samples) of a stop-sample pulse, from the tick two
+    before the stop sample tick and that tick itself."""
+    if placement == "first":
+        return first_tick, length
+    if placement == "last":
+        return sample_tick - length + 1, length
+    if placement == "after":
+        return sample_tick - length + 2, length
+    return first_tick, sample_tick - first_tick + 1
+
+
+async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
+    """8N1, then 8N2 frames at the nominal rate, one per (placement, pulse
+    length) combination (T3_STOP_PLACEMENTS for each length, then "three"
+    T3_STOP_THREE_REPEATS times when the lengths reach ceil(2P), on one stop
+    position of a frame in turn and "first" on the other; ``repeats`` times
+    over) and per kind (T3_STOP_KINDS), every stop position with its pulse.
+    Data alternately 0 and random non-zero (0 with the second stop low).
+    Each frame starts 0 to ceil(P) - 1 clocks after the last (a new
+    accumulator phase), one bit later after a last stop sent low, two after
+    a break, and four ticks after a low pulse that outlasts the last stop
+    sample tick. The framing and break triggers are on. Each frame gives one
+    record, with data, framing error, break and trigger as sent, and every
+    frame and hit is as the model gives it."""
+    rng = random.Random(seed)
+    increment = t3_increment(rate)
+    period = (1 << ACC_W_PARAM) / increment
+    limit = math.ceil(2 * period)
+    assert math.floor(2 * period) + 1 == limit, \
+        f"2P = {2 * period}: no pulse under 2P covers three tick samples"
+    bench = ChannelBench(dut)
+    await bench.start()
+    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
+    await bench.apply(cfg_for(two_stop=0, **settings))
+    grid = TickGrid(bench.adopts[-1], increment)
+    bit_ps = OS * period * PERIOD_PS
+    combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
+    if limit in lengths:
+        combos += [("three", limit)] * T3_STOP_THREE_REPEATS
+    combos *= repeats
+    sent, starts, stop_ticks, expected, described = [], [], [], [], []
+    pulses_by = {}              # (stop 1 or 2, pulse level) -> pulses
+    three_by = {}               # the same for pulses on exactly the three tick samples
+    moves = 0
+    await bench.off_edge()
+    frame_ps = now_ps() + 4 * bit_ps
+    for stop_bits in (1, 2):
+        if stop_bits == 2:
+            await Timer(int(3 * bit_ps), unit="ps")
+            await bench.apply(cfg_for(two_stop=1, **settings))
+            await bench.off_edge()
+            frame_ps = now_ps() + 4 * bit_ps
+        width = 9 + stop_bits
+        positions = list(range(9, width))
+        for index, (placement, length) in enumerate(combos):
+            for stops in T3_STOP_KINDS[stop_bits]:
+                zero = index % 2 == 0 or stops == (1, 0)
+                data = 0 if zero else rng.randint(1, 255)
+                gap_ps = rng.randrange(math.ceil(period)) * PERIOD_PS
+                start_ps = t3_off_clock(bench, frame_ps + gap_ps)
+                # "three" on one stop position of the frame, in turn; "first"
+                # with the same length on the other.
+                target = positions[index % len(positions)]
+                placed = {position: placement if placement != "three" or position == target
+                          else "first" for position in positions}
+                for _ in range(4 * OS):
+                    edge_times = [t3_off_clock(bench, start_ps + position * bit_ps)
+                                  for position in range(width + 1)]
+                    sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
+                    low = grid.at_or_after(sync_edges[0], 3)
+                    start_cycle = low[2] + 1      # HUNT->START on a clean line
+                    ticks = [low[2]] + grid.at_or_after(start_cycle + 1,
+                                                        sample_tick_index(width - 1) + 1)
+                    samples = [(ticks[sample_tick_index(position) - 2],
+                                ticks[sample_tick_index(position)]) for position in positions]
+                    if all(last - first < limit
+                           for (first, last), position in zip(samples, positions)
+                           if placed[position] == "three"):
+                        break
+                    start_ps = t3_off_clock(bench, start_ps + period * PERIOD_PS)
+                    moves += 1
+                else:
+                    raise AssertionError(f"no two tick periods of {limit - 1} clocks at {target}")
+                pulses = []
+                for position, level, (first_tick, sample_tick) in zip(positions, stops, samples):
+                    first, clocks = t3_stop_pulse(placed[position], length, first_tick,
+                                                  sample_tick)
+                    # The pulse stays in its bit, one clean clock before the next edge.
+                    assert sync_edges[position] < first and \
+                        first + clocks + 1 <= sync_edges[position + 1], \
+                        (position, first, clocks, sync_edges[position:position + 2])
+                    pulses.append((first, clocks))
+                    key = (position - 8, 1 - level)
+                    pulses_by[key] = pulses_by.get(key, 0) + 1
+                    if first == first_tick and first + clocks - 1 == sample_tick:
+                        three_by[key] = three_by.get(key, 0) + 1
+                levels = list(zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] +
+                                  list(stops)))
+                brk = data == 0 and stops[0] == 0
+                idle_bits = 0
+                if stops[-1] == 0:
+                    levels.append((edge_times[width], 1))
+                    idle_bits = 2 if brk else 1
+                await t3_drive(bench, levels, pulses)
+                sent.append(data)
+                starts.append(start_cycle)
+                stop_ticks.append(samples[0][1])
+                # The error triggers fire on a first stop read low (spec 5.1).
+                expected.append((data, int(0 in stops and not brk), int(brk), int(stops[0] == 0)))
+                described.append((f"8N{stop_bits}", stops, placement, pulses))
+                frame_ps = start_ps + (width + idle_bits) * bit_ps
+                # A low pulse past the last stop sample tick leaves the stop
+                # decision low at 8x: the next start edge then comes after a
+                # high run the filter passes, so that it is the start edge
+                # (spec 4.4) and the next frame's samples are where placed.
+                first, clocks = pulses[-1]
+                if stops[-1] == 1 and first + clocks - 1 > samples[-1][1]:
+                    pulse_end_ps = bench.edge0_ps + (first + clocks) * PERIOD_PS
+                    frame_ps = max(frame_ps, pulse_end_ps + 4 * period * PERIOD_PS)
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = [[] for _ in sent]
+    for cycle, frame in bench.frames:
+        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    wrong = [index for index, got in enumerate(received)
+             if [(f.data, f.framing_err, f.brk, f.trigger, f.parity_err) for f in got] !=
+             [expected[index] + (0,)]]
+    label = f"T3 stop samples {OS}x, {rate} (P {period:.3f})"
+    per_kind = {stop_bits: len(T3_STOP_KINDS[stop_bits]) * len(combos) for stop_bits in (1, 2)}
+    dut._log.info("%s: %d combinations (pulse lengths %d..%d clock samples, ceil(2P) = %d, each "
+                  "placed %s, and %d on exactly the three tick samples ending at the stop sample "
+                  "tick, from frames moved %d ticks), %d times over: %d frames (8N1 %d, 8N2 %d); "
+                  "pulses (stop bit, pulse level): %s, of them on exactly the three tick "
+                  "samples: %s; %d records, %d frames not as sent", label, len(combos) // repeats,
+                  lengths[0], lengths[-1], limit, "/".join(T3_STOP_PLACEMENTS),
+                  combos.count(("three", limit)) // repeats, moves, repeats, len(sent),
+                  per_kind[1], per_kind[2], dict(sorted(pulses_by.items())),
+                  dict(sorted(three_by.items())), len(bench.frames), len(wrong))
+    for index in wrong[:4]:
+        dut._log.warning("%s: frame %d %s stops %s, %s pulses (first cycle, clock samples) %s; "
+                         "sent (data, framing, break, trigger) %s, received %s", label, index,
+                         described[index][0], described[index][1], described[index][2],
+                         described[index][3], expected[index], received[index])
+    assert lengths[-1] <= limit, f"{label}: lengths beyond ceil(2P)"
+    if limit in lengths:
+        assert len(three_by) == len(pulses_by), f"{label}: exact three-tick pulses {three_by}"
+    assert len(bench.frames) == len(sent), \
+        f"{label}: {len(bench.frames)} records for {len(sent)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
+    model_frames = bench.check(label)
+    # The pulses lie on the stop samples the receiver takes: the stop strobe
+    # is the first stop sample tick at 16x and the cycle after it at 8x
+    # (spec 4.3). A pulse close to the next start edge may move that edge's
+    # flip, and the 8x lead keeps the samples in place (spec 4.2, 4.3).
+    misplaced = [index for index, frame in enumerate(model_frames)
+                 if frame.strobe_cycle != stop_ticks[index] + (OS == 8)]
+    assert not misplaced, (
+        f"{label}: frames with the stop strobe off the sweep's first stop sample tick, first "
+        f"(frame, strobe, tick, frame sent): " + "; ".join(
+            f"{index}, {model_frames[index].strobe_cycle}, {stop_ticks[index]}, "
+            f"{described[index]}" for index in misplaced[:3]))
+    assert not bench.model_false_starts, f"{label}: the model saw a false start"
+    dut._log.info("%s: %d frames as sent and as the model", label, len(sent))
+
+
+@only("t3_sweep_os16", timeout_time=400, timeout_unit="ms")
+async def t3_stop_sweep_115200_os16(dut):
+    """T3 on the stop samples at 16x, 115,200 baud (P = 27.127): pulses of
+    1..55 clock samples on the three tick samples that end at each stop
+    sample tick, both levels, 8N1 and 8N2 (t3_stop_sweep)."""
+    await t3_stop_sweep(dut, "115200", t3_lengths("115200"), 1, "channel-rx-t3-stop-115200-os16")
+
+
+@only(*T3_OS8_PARTS, timeout_time=300, timeout_unit="ms")
+async def t3_stop_sweep_115200_os8(dut):
+    """T3 on the stop samples at 8x, 115,200 baud (P = 54.254): as the 16x
+    case, the variants _a to _d taking the lengths 1..27, 28..54, 55..81 and
+    82..109 clock samples."""
+    part = T3_OS8_PARTS.index(VARIANT)
+    await t3_stop_sweep(dut, "115200", t3_lengths("115200", part, len(T3_OS8_PARTS)), 1,
+                        f"channel-rx-t3-stop-115200-os8-part-{part}")
+
+
+@only("t3_sweep_os8_a", timeout_time=200, timeout_unit="ms")
+async def t3_stop_sweep_fast_os8(dut):
+    """T3 on the stop samples at 8x, tick period 3.3 clocks: pulses of 1..7
+    clock samples, 20 times over at changing accumulator phases."""
+    await t3_stop_sweep(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-stop-fast-os8")
 
 
 # ------------------------------------- 8x samples settled by the next clock
