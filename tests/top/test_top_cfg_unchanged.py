@@ -1,8 +1,8 @@
 """An apply that leaves a channel's settings unchanged does not disturb it
 (spec 2.3): a four-byte pattern on channel 0 whose bytes straddle two applies
 that change channel 2 and the global part, one of them during a channel-0
-frame, still fires trig_o one clock after the model's stop strobe of its last
-byte; the model, memory and sigrok-cli's decode agree.
+frame, still fires trig_o the spec's delay after the model's first stop
+sample tick of its last byte; the model, memory and sigrok-cli's decode agree.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
@@ -15,7 +15,8 @@ from cocotb.triggers import ClockCycles, Timer
 
 from model.ot_types import PAR_EVEN, PAR_NONE, PAR_ODD, GlbCfg, Record
 from model.rx_model import HUNT, BREAK_WAIT, LINE_WAIT, RxModel
-from top_bench import ACC_W, OVERSAMPLE, TopBench, TxFormat, channel_cfg, stall_gen
+from top_bench import (ACC_W, OVERSAMPLE, TRIG_DELAY_AFTER_STOP_TICK, TopBench, TxFormat,
+                       channel_cfg, stall_gen)
 
 FORMATS = [TxFormat(1_000_000, 8, PAR_NONE, 0), TxFormat(1_250_000, 7, PAR_ODD, 1),
            TxFormat(500_000, 8, PAR_EVEN, 0), TxFormat(2_000_000, 8, PAR_NONE, 0)]
@@ -107,18 +108,20 @@ async def test_cfg_unchanged(dut):
         if c == 0:
             inside = [f for f in pred.frames[0] if f.start_cycle < mid_apply + 1 < f.done_cycle]
             assert inside and inside[0].data == PATTERN[1], "apply 1 not inside byte 2's frame"
-    # The pattern fired on its last byte: trig_o one clock after that strobe.
+    # The pattern fired on its last byte: trig_o a fixed delay after its first
+    # stop sample tick (spec 5.2).
     hits = [h for h in pred.hits() if h[0] >= session.arm_cycle]
     assert hits, "model: no trigger"
     strobe, channel, frame = hits[0]
     assert (channel, frame.data) == (0, PATTERN[3]), f"first trigger {channel} {frame.data:#x}"
     assert strobe > idle_apply, "the last byte came before the second apply"
     observed = bench.out_levels(bench.trig_events, pred.end_cycle)
-    rise = next(n for n in range(strobe, pred.end_cycle) if observed[n])
-    assert rise == strobe + 1 and not observed[strobe], \
-        f"trig_o rose in cycle {rise}, model strobe {strobe}"
-    dut._log.info("pattern across two applies: strobe in cycle %d, trig_o from %d (%d clock)",
-                  strobe, rise, rise - strobe)
+    tick = frame.stop_tick_cycle
+    rise = next(n for n in range(tick, pred.end_cycle) if observed[n])
+    assert rise == tick + TRIG_DELAY_AFTER_STOP_TICK, \
+        f"trig_o rose in cycle {rise}, model's first stop sample tick {tick}"
+    dut._log.info("pattern across two applies: first stop sample tick in cycle %d, trig_o from "
+                  "%d (%d clocks)", tick, rise, rise - tick)
     trig_recs = [Record.unpack(r) for r in session.expected if Record.unpack(r).trigger]
     assert [(r.channel, r.data) for r in trig_recs][:1] == [(0, PATTERN[3])]
     bench.sigrok_check(pred, records, range(4), strict_channels=range(4))

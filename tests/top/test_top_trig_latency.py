@@ -1,11 +1,14 @@
-"""Trigger latency (target T1): trig_o in PULSE mode against the models'
-stop strobes on every channel, for pattern (lengths 1 to 4, masked), parity,
-framing and break triggers, plus a second-stop framing error that must not
-retract a pattern trigger. Logs "T1 latency: <n> clocks".
+"""Trigger latency (target T1) at OVERSAMPLE 16 and 8: trig_o in PULSE mode
+against the model's first stop sample tick on every channel, for pattern
+(lengths 1 to 4, masked), parity, framing and break triggers, plus a
+second-stop framing error that must not retract a pattern trigger: the
+spec's one clock at 16x and two at 8x, the same for every case, at most 3.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
     "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "variants": [{"name": "default"},
+                 {"name": "os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}}],
     "timeout_s": 600,
 }
 
@@ -13,7 +16,8 @@ import cocotb
 from cocotb.triggers import ClockCycles, Timer
 
 from model.ot_types import PAR_EVEN, PAR_ODD, TRIG_PULSE, GlbCfg
-from top_bench import TopBench, TxFormat, channel_cfg
+from top_bench import (OVERSAMPLE, TRIG_DELAY_AFTER_STOP_TICK, TopBench, TxFormat, channel_cfg,
+                       trig_delays)
 
 FORMATS = [TxFormat(1_000_000, 8, PAR_EVEN, 0), TxFormat(2_000_000, 8, PAR_ODD, 1),
            TxFormat(1_250_000, 7, PAR_EVEN, 1), TxFormat(500_000, 9, PAR_ODD, 0)]
@@ -42,8 +46,8 @@ def frames_for(channel):
 
 @cocotb.test()
 async def test_trig_latency(dut):
-    """trig_o one fixed delay after the model's stop strobe for every channel
-    and condition. Cover points: cp_trig_latency."""
+    """trig_o one fixed delay after the model's first stop sample tick for
+    every channel and condition. Cover points: cp_trig_latency."""
     bench = TopBench(dut, "top-trig-latency")
     for c, fmt in enumerate(FORMATS):
         bench.fmt[c] = fmt
@@ -76,26 +80,41 @@ async def test_trig_latency(dut):
     session = pred.sessions[-1]
     bench.check_trig(pred)
     observed = bench.out_levels(bench.trig_events, pred.end_cycle)
-    delays = {}
-    kinds_seen = set()
-    for strobe, channel, frame in pred.hits():
-        if strobe < session.arm_cycle:
+    events = []
+    for _, channel, frame in pred.hits():
+        if frame.strobe_cycle < session.arm_cycle:
             continue
         kind = "break" if frame.brk else "parity" if frame.parity_err else \
-            "framing" if frame.stop1_err else "pattern"
-        # trig_o is a flop: the first high cycle after the strobe cycle.
-        delay = next((n - strobe for n in range(strobe + 1, min(strobe + 9, pred.end_cycle))
-                      if observed[n]), None)
-        assert delay is not None, f"ch{channel} {kind} at strobe {strobe}: trig_o did not rise"
-        delays.setdefault(delay, []).append((channel, kind))
-        kinds_seen.add((channel, kind))
+            "framing" if frame.stop1_err else \
+            "pattern, stop 2 low" if frame.framing_err else "pattern"
+        events.append((frame.stop_tick_cycle, channel, kind))
+    measured, crowded = trig_delays(observed, [tick for tick, _, _ in events])
+    delays = {}
+    for tick, channel, kind in events:
+        if tick in crowded:
+            continue
+        assert measured[tick] is not None, \
+            f"ch{channel} {kind}, first stop sample tick {tick}: trig_o did not rise"
+        delays.setdefault(measured[tick], set()).add((channel, kind))
+    kinds_seen = {(channel, kind) for _, channel, kind in events}
     for c in range(4):
         for kind in ("pattern", "parity", "framing", "break"):
             assert (c, kind) in kinds_seen, f"ch{c}: no {kind} trigger seen"
+        if FORMATS[c].two_stop:
+            assert (c, "pattern, stop 2 low") in kinds_seen, f"ch{c}: no second-stop case"
     assert len(delays) == 1, f"trigger delay differs between cases: {delays}"
     delay = next(iter(delays))
-    dut._log.info("T1 latency: %d clocks", delay)
-    assert delay <= 3, f"T1: {delay} clocks"
+    # Events too close to an earlier one to be measured alone: trig_o is
+    # high that same delay after their tick.
+    for tick, channel, kind in events:
+        if tick in crowded:
+            assert observed[tick + delay], f"ch{channel} {kind}: trig_o low {delay} after {tick}"
+    dut._log.info("T1 latency: %d clocks after the first stop sample tick at OVERSAMPLE %d "
+                  "(%d events, %d measured alone, %d cases)", delay, OVERSAMPLE, len(events),
+                  len(measured), len(delays[delay]))
+    assert delay == TRIG_DELAY_AFTER_STOP_TICK, \
+        f"T1: {delay} clocks, the spec states {TRIG_DELAY_AFTER_STOP_TICK} at {OVERSAMPLE}x"
+    assert delay <= 3, f"T1: {delay} clocks, the requirement's limit is 3"
     bench.cover("cp_trig_latency")
     bench.check_session(session, glb)
     bench.check_axi()

@@ -35,6 +35,9 @@ ACC_W = int(PARAMS.get("ACC_W", 24))
 PRE_DEPTH = int(PARAMS.get("PRE_DEPTH", 32))
 BURST_LEN = int(PARAMS.get("BURST_LEN", 16))
 MAX_OUTSTANDING = int(PARAMS.get("MAX_OUTSTANDING", 2))
+# trig_o after the first stop sample tick (spec 5.2): the stop strobe is that
+# tick at 16x and the cycle after it at 8x, and trig_o is a flop after the strobe.
+TRIG_DELAY_AFTER_STOP_TICK = {16: 1, 8: 2}[OVERSAMPLE]
 TS_MASK = (1 << TS_W) - 1
 RESP_SLVERR, RESP_DECERR = 2, 3
 
@@ -1097,6 +1100,25 @@ class Prediction:
                 if frame.trigger:
                     out.append((frame.strobe_cycle, c, frame))
         return sorted(out, key=lambda item: item[0])
+
+
+def trig_delays(observed, ticks, window=8):
+    """trig_o's delay after each first stop sample tick of ``ticks`` (events
+    that raise trig_o): the first cycle after the tick with trig_o high
+    (None: none within ``window``). observed: trig_o per cycle. Returns
+    (delays by tick, crowded ticks): a tick with another within ``window``
+    cycles before it could see that event's trig_o first, so it is not
+    measured."""
+    ordered = sorted(set(ticks))
+    delays, crowded = {}, set()
+    for index, tick in enumerate(ordered):
+        if index and tick - ordered[index - 1] <= window:
+            crowded.add(tick)
+            continue
+        delays[tick] = next((n - tick for n in range(tick + 1, min(tick + window + 1,
+                                                                   len(observed)))
+                             if observed[n]), None)
+    return delays, crowded
 
 
 def to_frame(rx_frame):
