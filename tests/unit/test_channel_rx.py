@@ -1217,10 +1217,10 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
     Data alternately 0 and random non-zero (0 with the second stop low).
     Each frame starts 0 to ceil(P) - 1 clocks after the last (a new
     accumulator phase), one bit later after a last stop sent low, two after
-    a break, and four ticks after a low pulse that outlasts the last stop
-    sample tick. The framing and break triggers are on. Each frame gives one
-    record, with data, framing error, break and trigger as sent, and every
-    frame and hit is as the model gives it."""
+    a break, and at least four ticks after the end of a low pulse on a last
+    stop bit sent high. The framing and break triggers are on. Each frame
+    gives one record, with data, framing error, break and trigger as sent,
+    and every frame and hit is as the model gives it."""
     rng = random.Random(seed)
     increment = t3_increment(rate)
     period = (1 << ACC_W_PARAM) / increment
@@ -1308,12 +1308,14 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
                 expected.append((data, int(0 in stops and not brk), int(brk), int(stops[0] == 0)))
                 described.append((f"8N{stop_bits}", stops, placement, pulses))
                 frame_ps = start_ps + (width + idle_bits) * bit_ps
-                # A low pulse past the last stop sample tick leaves the stop
-                # decision low at 8x: the next start edge then comes after a
-                # high run the filter passes, so that it is the start edge
-                # (spec 4.4) and the next frame's samples are where placed.
+                # A low pulse on the last stop bit loads and locks the
+                # start-edge register (spec 4.4); less than three ticks before
+                # the next start edge it would count for that frame (spec
+                # 4.3, margins). Four ticks of high line hold a high run the
+                # filter passes (three tick samples and a clock more), so
+                # that the next frame starts on its own edge, where placed.
                 first, clocks = pulses[-1]
-                if stops[-1] == 1 and first + clocks - 1 > samples[-1][1]:
+                if stops[-1] == 1:
                     pulse_end_ps = bench.edge0_ps + (first + clocks) * PERIOD_PS
                     frame_ps = max(frame_ps, pulse_end_ps + 4 * period * PERIOD_PS)
     await Timer(int(3 * bit_ps), unit="ps")
