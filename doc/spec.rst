@@ -11,10 +11,10 @@ odeon-trig: four-channel UART trigger and capture
 
 odeon-trig is the digital part of a serial trigger and capture front end for a
 bench logic analyzer. It decodes every UART frame on ``N_CH`` raw asynchronous
-lines, raises ``trig_o`` a fixed one clock after the stop-bit sample of a frame
-that matches a byte pattern or shows a line error, and streams one 64-bit
-timestamped record per frame to instrument memory through an AXI4 write-only
-master. One clock, ``clk_i``, 50 MHz; one active-low asynchronous reset.
+lines, raises ``trig_o`` a fixed one clock (two at OVERSAMPLE 8) after the
+stop-bit sample of a frame that matches a byte pattern or shows a line error,
+and streams one 64-bit timestamped record per frame to instrument memory
+through an AXI4 write-only master. One clock, ``clk_i``, 50 MHz; one active-low asynchronous reset.
 
 ::
 
