@@ -28,7 +28,7 @@ from cocotb.triggers import ClockCycles
 from model import rx_model
 from model.ot_types import PAR_NONE, TRIG_PULSE, ChCfg, GlbCfg, Record
 from probe_bench import N_CH, ProbeBench, rec_str
-from top_bench import ACC_W, OVERSAMPLE
+from top_bench import ACC_W, OVERSAMPLE, TRIG_DELAY_AFTER_STOP_TICK as TRIG_DELAY
 from test_top_start_edge import CycleDriver
 
 VARIANT = os.environ.get("OT_TEST_VARIANT", "default")
@@ -47,8 +47,6 @@ STOP_TICK = {8: 8 * (DATA_BITS + 1) + 6, 16: 2 + 24 + 16 * DATA_BITS}[OVERSAMPLE
 # The last of the pulse's three ticks: the stop sample tick at 8x (the vote
 # of section 4.3), the tick before it at 16x (the filter of section 4.2).
 PULSE_END_BEFORE_STOP = {8: 0, 16: 1}[OVERSAMPLE]
-# trig_o rises this many clocks after the first stop sample tick (spec 5.2).
-TRIG_DELAY = {8: 2, 16: 1}[OVERSAMPLE]
 FIRST_BYTE, FOLLOWER = 0x11, 0xA5
 CASES = (0x5A, 0x00)       # a frame with a low data bit 7, and an all-zero frame
 RING_BASE, RING_BYTES = 0x0020_0000, 2048
