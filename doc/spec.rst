@@ -291,9 +291,11 @@ Worked example, 115,200 baud x 16 from 50 MHz::
     rate error = 618475 / (115200*16*2^24/50e6) - 1 = -0.47 ppm
 
 A change of ``baud_inc`` keeps ``acc`` (phase continuity). ``baud_inc = 0``
-gives no ticks. With ``baud_inc >= 2^(ACC_W-1)`` ticks may come on
+gives no ticks. With ``baud_inc > 2^(ACC_W-1)`` ticks may come on
 consecutive cycles; every unit after the generator accepts that (top rate,
-``baud_inc = 2^ACC_W - 1``: a tick in every cycle but one in 2^ACC_W).
+``baud_inc = 2^ACC_W - 1``: a tick in every cycle but one in 2^ACC_W); at
+OVERSAMPLE 8 target 3 needs a tick period of two clocks or more
+(``baud_inc`` at most 2^(ACC_W-1)).
 
 The generator runs whatever ``enable`` is.
 
@@ -484,7 +486,7 @@ from 0::
   ============================ =================== ======================
 
 **Sampling at OVERSAMPLE = 8.** A bit is eight ticks, and a pulse under two
-ticks next to an edge moves the filter's flip by up to four (section 4.2): a
+ticks next to an edge moves the filter's flip by up to five (section 4.2): a
 sample of ``line`` at a fixed distance from the flip can then land in the
 neighbouring bit. At OS = 8 the receiver therefore anchors the bit timing
 at the raw start edge and votes each sample from the synchronized line.
