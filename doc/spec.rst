@@ -489,23 +489,28 @@ from 0::
 ticks next to an edge moves the filter's flip by up to five (section 4.2): a
 sample of ``line`` at a fixed distance from the flip can then land in the
 neighbouring bit. At OS = 8 the receiver therefore anchors the bit timing
-at the raw start edge and votes each sample from the synchronized line.
-Three registers, updated on every tick in every state, also in the
-HUNT→START cycle (reset values in brackets):
+at a start edge estimated from the synchronized line and votes each sample
+from it. These registers are updated on every tick in every state, also in
+the HUNT→START cycle (reset values in brackets):
 
 * ``hist[3:0]`` (``4'b1111``): the four previous tick samples of ``sync``,
   ``hist[0]`` the newest. On a tick: ``hist <= {hist[2:0], sync}``.
 * ``phist[3:0]`` (``4'b1111``): for each of them the clock sample before
   it, ``sync_prev`` at its tick (section 4.4). On a tick: ``phist <=
   {phist[2:0], sync_prev}``.
-* ``age`` (3 bits, 4): ticks since the raw start edge, saturating at 4. On a
+* ``age`` (3 bits, 7): ticks since the raw start edge, saturating at 7. On a
   tick: ``age <= 0`` if ``sync == 0`` and the edge register of section 4.4
   has loaded since the last such reset, in this cycle or before (the first
   low tick sample at or after the start edge), else ``age <= min(age + 1,
-  4)``. ``edge_new`` (reset 0) holds that the edge register has loaded and
-  no tick has taken it yet. So a high pulse inside the start bit that the
-  filter rejects (three tick samples and no clock more) moves neither the
-  timestamp nor the start estimate.
+  7)``. ``edge_new`` (reset 0) holds that the edge register has loaded and
+  no tick has taken it yet.
+* ``fall_age`` (3 bits, 4): ticks since the last *candidate edge*, saturating
+  at 4: a falling edge of ``sync`` that the edge register loads, or that
+  comes in a cycle with ``line == 1``. On a tick: ``fall_age <= 0`` if
+  ``sync == 0`` and a candidate edge came since the last such reset, in this
+  cycle or before (``fall_new``, reset 0, holds that one came and no tick
+  has taken it), else ``fall_age <= min(fall_age + 1, 4)``. The start edge
+  is a candidate too, so ``fall_age <= age``.
 
 In every cycle, with the five votes ``s = {hist[3], hist[2], hist[1],
 hist[0], sync}`` (oldest first) and ``p = {phist[3], phist[2], phist[1]}``
@@ -517,7 +522,8 @@ v``::
     bare run at j = 0 or 1 (its last vote is not this tick's):   bv = !v
     bare run at j = 2 (hist[1], hist[0], sync):                   newest run
     otherwise:                                                    bv = v
-    lead = min(age, 4) - 2                    (read in the HUNT→START cycle)
+    est  = min(4, max(fall_age, age - 3))     (read in the HUNT→START cycle)
+    lead = est - 2
 
 This is section 4.2's extra clock sample: three votes of one level count as
 a majority only when that level also held on the clock before the first of
@@ -551,20 +557,31 @@ inside the five votes, the bare run is the newest one and the clock after it
 has its level, so every sample is the plain majority.
 
 ``bv`` is read only on sample ticks; there it votes the tick sample of that
-cycle and the four before it. ``age`` is at least 2 in a HUNT→START cycle
-whose start edge followed a high run the filter passes (the filter then
-needs three low tick samples), so ``lead`` is 0, 1 or 2. The first start edge
-after an enable is taken whatever the filter had counted before it (section
-4.4), and the filter may then flip with ``age`` 0 or 1: ``lead`` is -2 or -1,
-``tcnt`` starts at ``8 + lead`` and wraps to 0 on its way to HALF-1, so the
-re-qualification still comes on tick ``4 - lead`` and the samples are placed
-for that edge. ``lead`` moves every sample of the frame ``lead`` ticks
-earlier. With *E* the last tick before the HUNT→START cycle (the filter's
-flip, for a frame that starts at once), the samples are placed for a raw
-start edge at tick ``E - 2 - lead = max(A, E - 4)``, where *A* is the tick of
-the first low tick sample at or after the start edge. *A* is right when a
-high pulse inside the start bit delays the flip, and early when a low pulse
-lies just before the edge; ``E - 4`` bounds how early.
+cycle and the four before it.
+
+With *E* the last tick before the HUNT→START cycle (the filter's flip, for a
+frame that starts at once), the samples are placed for a start edge whose
+first low tick sample is tick ``E - est = max(E - 4, min(B, A + 3))``. *A*
+is the first low tick sample at or after the start edge of section 4.4, *B*
+the one at or after the last candidate edge (*B* = *A* when no candidate
+came after the start edge); on a clean line *B* = *A* = ``E - 2``, ``est ==
+age == 2`` and ``lead == 0``.
+
+* *B* is right when a low pulse at the end of a stop bit, with the next frame
+  right behind it, made the start edge (section 4.4): the real start edge
+  comes while the edge register is locked, on a high filtered line, and the
+  pulse has left the filter short, so that it flips up to two ticks early.
+* *A* is right when *B* ends a high pulse early in the start bit. *A* + 3
+  bounds how late that moves the samples; ``E - 4`` bounds how late a flip
+  delayed by such a pulse moves them.
+* A low pulse before the edge can leave the filter so short that it flips
+  with ``est`` 0 or 1; so can the first start edge after an enable, which is
+  taken whatever the filter had counted before it (section 4.4). ``lead`` is
+  then -2 or -1: ``tcnt`` starts at ``8 + lead`` and wraps to 0 on its way
+  to HALF-1, so the re-qualification still comes on tick ``4 - lead`` and
+  the samples are placed for that edge.
+
+``lead`` moves every sample of the frame ``lead`` ticks earlier.
 
 Timing, for a start bit whose first low tick sample is tick *a* (the edge
 lies between ticks *a*-1 and *a*), a clean line at the nominal rate, and
@@ -587,17 +604,19 @@ per frame (either level):
   value holds while the bit's own samples fill indices 2..6, i.e. with its
   leading edge up to 2 ticks late and its trailing edge up to 1 tick early;
   with the pulse outside the five, the window may move by -4..+3 ticks.
-* At the start edge: the pulse moves the estimated edge by -3..+3 ticks
-  (the filter's flip alone would move by -2..+5), inside the -4..+3 the
-  data windows allow.
+* At the start edge: a low pulse before the edge moves the estimated edge
+  by -2..0 ticks, a high pulse in the start bit by 0..+3, and one of each
+  by -2..+3 (the filter's flip alone would move by -2..+5). A frame with
+  a pulse in a data, parity or stop bit, behind a stop bit that carried
+  one, is placed within -2..0, inside the -2..+1 that bit allows; a frame
+  whose pulse lies in its start bit has clean data bits, which allow
+  -4..+3.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
-* A pulse within three ticks before a start edge counts for that frame: a
-  low pulse on the last ticks of a stop bit, with the next frame right behind
-  it, is taken as that frame's start edge (section 4.4) and leaves the filter
-  short, so the frame is placed up to three ticks early; a second pulse in
-  the same frame can then outvote one of its samples.
+* These hold for tick periods of two clocks or more (section 3): a pulse
+  under two ticks then covers at most three tick samples, and a high run
+  that the edge lock keeps (section 4.4) at most two after a pulse of three.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,
@@ -649,7 +668,8 @@ glitch inside the frame) never move it; and a real start edge that falls
 while a false start is being rejected, after a high level that the filter
 would pass, is the one the next frame takes. A low pulse
 less than three ticks before the real edge makes the pulse's edge the start
-edge.
+edge and the frame's timestamp; at OS = 8 the frame's samples still follow
+the real edge (section 4.3).
 
 The record's timestamp is that value minus ``TsSyncLatency`` (= 2, the
 synchronizer's latency), taken modulo 2^40 by the packer. It therefore equals
@@ -1824,10 +1844,17 @@ cp_rx_late_stop              at OVERSAMPLE 8, a first or second stop sample whos
                              vote ends in a bare run on its own tick, settled by
                              the next clock sample: it changes (no false framing
                              error or break), and it keeps its value
-cp_rx_negative_lead          at OVERSAMPLE 8, a start with ``age`` 0 or 1 (the
+cp_rx_negative_lead          at OVERSAMPLE 8, a start with ``est`` 0 or 1 (the
                              first start edge after an enable, on a line low
-                             before it): ``tcnt`` starts at 8 + lead and wraps
-                             to 0, the frame is received as sent
+                             before it, or a frame right behind a low pulse at
+                             the end of a stop bit): ``tcnt`` starts at
+                             8 + lead and wraps to 0, the frame is received as
+                             sent
+cp_rx_later_edge             at OVERSAMPLE 8, a start placed for a candidate
+                             edge after the start edge (``est`` below
+                             ``min(age, 4)``): behind a low pulse at the end of
+                             a stop bit, and after a high pulse early in the
+                             start bit
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing
