@@ -155,23 +155,30 @@ module ot_uart_rx
   // absorbs the shift a short pulse next to an edge gives the filter's flip.
   // At 8x it would not: there each sample is the majority of five tick
   // samples of the synchronized line (this tick's and the four before it),
-  // and the frame's timing is placed for the raw start edge, the first low
-  // tick sample at or after the start edge the edge register takes, but at
-  // most four ticks before the filter's flip.
+  // and the frame's timing is placed for the start edge: the last falling
+  // edge before the filter's flip, but at most three ticks after the one the
+  // edge register takes and at most four ticks before the flip.
   if (OVERSAMPLE == 8) begin : g_vote
     localparam int unsigned HistW = 4;
-    // The age counts to 4, which the 8x tick counter's width holds.
+    // The ages count to 7 and 4, which the 8x tick counter's width holds.
     localparam int unsigned AgeW = TcntW;
     localparam int unsigned VoteW = 3;
     localparam int unsigned Votes = HistW + 1;
     // A run of three votes can begin at the oldest, second or third vote.
     localparam int unsigned RunLen = 3;
     localparam int unsigned RunStarts = Votes - RunLen + 1;
+    // The samples are placed at most this many ticks before the flip; the
+    // raw age counts on far enough to reach it after LaterEdgeMax is taken off.
     localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
+    localparam logic [AgeW-1:0] RawAgeMax = '1;
+    // A later edge is taken at most this many ticks after the raw start edge:
+    // it may also end a high pulse early in the start bit, where the raw
+    // start edge is the right one.
+    localparam logic [AgeW-1:0] LaterEdgeMax = AgeW'(3);
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
-    // The lead is age - FilterDelay, -2..2 ticks. A negative lead loads tcnt
-    // that many ticks short of a full bit count (OS + lead): START then
+    // The lead is est_age - FilterDelay, -2..2 ticks. A negative lead loads
+    // tcnt that many ticks short of a full bit count (OS + lead): START then
     // counts up through OS-1, wraps to 0 like any bit count and reaches
     // HALF-1 after HALF - lead ticks, the same as for a lead of 0..2.
     localparam logic [TcntW-1:0] TcntLeadMax = AgeMax - FilterDelay;
@@ -182,8 +189,12 @@ module ot_uart_rx
 
     logic [    HistW-1:0] hist_q;  // previous tick samples, [0] newest
     logic [    HistW-1:0] phist_q;  // the clock sample before each of them
-    logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating
+    logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating at 7
     logic [     AgeW-1:0] age_d;
+    logic [     AgeW-1:0] fall_age_q;  // ticks since the last start-edge candidate, to 4
+    logic [     AgeW-1:0] fall_age_d;
+    logic [     AgeW-1:0] age_later;  // age - LaterEdgeMax, at least 0
+    logic [     AgeW-1:0] est_age;  // ticks since the edge the samples are placed for
     logic [    VoteW-1:0] vote_ones;
     logic                 vote_major;
     logic [    Votes-1:0] votes;  // oldest first: [0] is hist_q[3], [4] this tick's sample
@@ -194,20 +205,33 @@ module ot_uart_rx
     logic                 run_newest;  // one that ends on this tick's vote
     logic                 raw_edge;
     logic                 edge_new_q;  // the start edge register loaded, no tick took it yet
+    logic                 fall_high;  // a falling edge of sync on a high filtered line
+    logic                 fall_edge;
+    logic                 fall_new_q;  // a candidate edge fell, no tick took it yet
 
     // The raw start edge is the one the edge register takes (a falling edge
-    // after a high run the filter passes): its first low tick sample resets
-    // the age, so a high pulse in the start bit that the filter rejects
-    // moves the start estimate no more than the timestamp.
-    assign raw_edge = !sync_i && (edge_load || edge_new_q);
+    // after a high run the filter passes); the age counts from its first low
+    // tick sample. A low pulse at the end of a stop bit, with the next frame
+    // right behind, is such an edge too, and the real start edge then falls
+    // while the edge register is locked: the fall age counts from the first
+    // low tick sample of the last falling edge before the filter flips low.
+    assign raw_edge  = !sync_i && (edge_load || edge_new_q);
+    assign fall_high = !sync_i && sync_prev_q && line_i;
+    assign fall_edge = !sync_i && (edge_load || fall_high || fall_new_q);
 
     always_comb begin
-      age_d = age_q;
+      age_d      = age_q;
+      fall_age_d = fall_age_q;
       if (tick_i) begin
         if (raw_edge) begin
           age_d = '0;
-        end else if (age_q != AgeMax) begin
+        end else if (age_q != RawAgeMax) begin
           age_d = age_q + AgeW'(1);
+        end
+        if (fall_edge) begin
+          fall_age_d = '0;
+        end else if (fall_age_q != AgeMax) begin
+          fall_age_d = fall_age_q + AgeW'(1);
         end
       end
     end
@@ -216,21 +240,36 @@ module ot_uart_rx
       if (!rst_ni) begin
         hist_q     <= '1;
         phist_q    <= '1;
-        age_q      <= AgeMax;
+        age_q      <= RawAgeMax;
+        fall_age_q <= AgeMax;
         edge_new_q <= 1'b0;
+        fall_new_q <= 1'b0;
       end else begin
         if (tick_i && raw_edge) begin
           edge_new_q <= 1'b0;
         end else if (edge_load) begin
           edge_new_q <= 1'b1;
         end
+        if (tick_i && fall_edge) begin
+          fall_new_q <= 1'b0;
+        end else if (edge_load || fall_high) begin
+          fall_new_q <= 1'b1;
+        end
         if (tick_i) begin
           hist_q  <= {hist_q[HistW-2:0], sync_i};
           phist_q <= {phist_q[HistW-2:0], sync_prev_q};
         end
-        age_q <= age_d;
+        age_q      <= age_d;
+        fall_age_q <= fall_age_d;
       end
     end
+
+    // The samples follow the last edge, but never more than LaterEdgeMax
+    // ticks after the raw start edge, and never more than AgeMax ticks before
+    // the flip. With no later edge this is min(age, AgeMax).
+    assign age_later = (age_q > LaterEdgeMax) ? (age_q - LaterEdgeMax) : '0;
+    assign est_age   = (fall_age_q > age_later) ? fall_age_q :
+                       ((age_later > AgeMax) ? AgeMax : age_later);
 
     always_comb begin
       for (int j = 0; j < HistW; j++) begin
@@ -285,18 +324,27 @@ module ot_uart_rx
       end
     end
 
-    assign stop_due   = stop_due_q;
-    assign stop_val   = stop_late_q ? sync_i : stop_vote_q;
+    assign stop_due = stop_due_q;
+    assign stop_val = stop_late_q ? sync_i : stop_vote_q;
 
-    // After a high run the filter passes, its flip takes three low tick
-    // samples from the start edge, so the age is at least FilterDelay. The
-    // first start edge after an enable is taken whatever the filter had
-    // counted before it, and a start can then come at age 0 or 1: a negative
-    // lead places the samples for that edge.
-    assign start_tcnt = (age_q >= FilterDelay) ? (age_q - FilterDelay) : (TcntLeadWrap + age_q);
+    // The flip takes three low tick samples after a high run the filter
+    // passes, so on a clean line the age is at least FilterDelay. A low
+    // pulse before the edge leaves the filter short, and the first start edge
+    // after an enable is taken whatever the filter had counted before it: a
+    // start can then come at an estimate age of 0 or 1, and a negative lead
+    // places the samples for that edge.
+    assign start_tcnt = (est_age >= FilterDelay) ? (est_age - FilterDelay) :
+                        (TcntLeadWrap + est_age);
 
 `ifndef SYNTHESIS
-    `OT_ASSERT(a_age_range, age_q <= AgeMax)
+    `OT_ASSERT(a_fall_age_range, fall_age_q <= AgeMax)
+    // The raw start edge is a candidate too, so the last one is never older.
+    `OT_ASSERT(a_fall_age_newer, fall_age_q <= age_q)
+    `OT_ASSERT(a_fall_new_with_edge_new, edge_new_q |-> fall_new_q)
+    `OT_ASSERT(a_est_age_range, est_age <= AgeMax && est_age >= age_later)
+    `OT_ASSERT(a_est_age_plain,
+               fall_age_q == AgeMax || fall_age_q == age_q |->
+               est_age == ((age_q > AgeMax) ? AgeMax : age_q))
     `OT_ASSERT(a_age_at_start,
                start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
     `OT_ASSERT(a_tcnt_start,
