@@ -504,13 +504,25 @@ the HUNT→START cycle (reset values in brackets):
   low tick sample at or after the start edge), else ``age <= min(age + 1,
   7)``. ``edge_new`` (reset 0) holds that the edge register has loaded and
   no tick has taken it yet.
-* ``fall_age`` (3 bits, 4): ticks since the last *candidate edge*, saturating
-  at 4: a falling edge of ``sync`` that the edge register loads, or that
-  comes in a cycle with ``line == 1``. On a tick: ``fall_age <= 0`` if
-  ``sync == 0`` and a candidate edge came since the last such reset, in this
-  cycle or before (``fall_new``, reset 0, holds that one came and no tick
-  has taken it), else ``fall_age <= min(fall_age + 1, 4)``. The start edge
-  is a candidate too, so ``fall_age <= age``.
+* ``next_age`` (3 bits, 7): ticks since the *next edge*, the first falling
+  edge of ``sync`` after the start edge that comes in a cycle with ``line
+  == 1`` while the edge register is locked (section 4.4); saturating at 7.
+  On a tick: ``next_age <= 0`` when ``age`` resets, and when ``sync == 0``
+  with ``next_wait`` set and such an edge in this cycle or pending
+  (``next_new``); then ``next_wait`` clears. Else ``next_age <= min(next_age
+  + 1, 7)``. ``next_wait`` (reset 0) sets when the edge register loads,
+  also in a cycle whose tick takes a pending next edge; ``next_new`` (reset
+  0) sets on such an edge while ``next_wait`` is set and clears when a tick
+  takes it or the register loads. Without a next edge ``next_age == age``.
+* ``edge_in_frame``, ``edge_at_stop`` (reset 0): where the start edge lies,
+  decided on the tick that resets ``age`` (both clear when the register
+  loads without that tick). With *S* the frame's last stop sample tick (the
+  first stop's with one stop bit, the second's with two): ``edge_at_stop``
+  if that tick is *S* or the first tick after *S*; else ``edge_in_frame`` if
+  the receiver is in DATA, PARITY, STOP1 or STOP2, i.e. before *S*.
+* ``stop_gap`` (reset 0): ``sync`` was 1 on the tick *S* or on the first
+  tick after it: on *S* it loads ``sync``, on the next tick it ORs ``sync``
+  in.
 
 In every cycle, with the five votes ``s = {hist[3], hist[2], hist[1],
 hist[0], sync}`` (oldest first) and ``p = {phist[3], phist[2], phist[1]}``
@@ -522,8 +534,12 @@ v``::
     bare run at j = 0 or 1 (its last vote is not this tick's):   bv = !v
     bare run at j = 2 (hist[1], hist[0], sync):                   newest run
     otherwise:                                                    bv = v
-    est  = min(4, max(fall_age, age - 3))     (read in the HUNT→START cycle)
-    lead = est - 2
+    base  = next_age                          if edge_in_frame and stop_gap
+            max(next_age, age - 2)            else if edge_in_frame or edge_at_stop
+            age                               otherwise
+    bound = next_age if edge_in_frame and stop_gap, else age
+    est   = min(base, max(4, bound - 2))      (at most 5)
+    lead  = est - 2                           (read in the HUNT→START cycle)
 
 This is section 4.2's extra clock sample: three votes of one level count as
 a majority only when that level also held on the clock before the first of
@@ -561,25 +577,47 @@ cycle and the four before it.
 
 With *E* the last tick before the HUNT→START cycle (the filter's flip, for a
 frame that starts at once), the samples are placed for a start edge whose
-first low tick sample is tick ``E - est = max(E - 4, min(B, A + 3))``. *A*
-is the first low tick sample at or after the start edge of section 4.4, *B*
-the one at or after the last candidate edge (*B* = *A* when no candidate
-came after the start edge); on a clean line *B* = *A* = ``E - 2``, ``est ==
-age == 2`` and ``lead == 0``.
+first low tick sample is tick ``E - est``. With *A* the start edge's first
+low tick sample (section 4.4) and *B* the next edge's (*B* = *A* when none
+came), each taken no more than seven ticks before *E* (the ages saturate),
+they follow the base edge *Y*:
 
-* *B* is right when a low pulse at the end of a stop bit, with the next frame
-  right behind it, made the start edge (section 4.4): the real start edge
-  comes while the edge register is locked, on a high filtered line, and the
-  pulse has left the filter short, so that it flips up to two ticks early.
-* *A* is right when *B* ends a high pulse early in the start bit. *A* + 3
-  bounds how late that moves the samples; ``E - 4`` bounds how late a flip
-  delayed by such a pulse moves them.
-* A low pulse before the edge can leave the filter so short that it flips
-  with ``est`` 0 or 1; so can the first start edge after an enable, which is
-  taken whatever the filter had counted before it (section 4.4). ``lead`` is
-  then -2 or -1: ``tcnt`` starts at ``8 + lead`` and wraps to 0 on its way
-  to HALF-1, so the re-qualification still comes on tick ``4 - lead`` and
-  the samples are placed for that edge.
+  ====================== ==================== =====================================
+  start edge             *Y*                  which is right when
+  ====================== ==================== =====================================
+  before *S*, the line   *B*                  a low pulse in the stop bit, with the
+  high on *S* or the                          next frame right behind it, made the
+  tick after it                               start edge: *B* is the frame's own
+  before *S* otherwise;  ``min(B, A + 2)``    the same with the pulse on the stop
+  on *S* or the tick                          sample or after it (placed for *B*,
+  after it                                    or one tick before it for a pulse
+                                              on *S* - 1 to *S* + 1); *A* for a
+                                              high pulse early in the start bit
+  later                  *A*                  a start edge after the stop bit
+  ====================== ==================== =====================================
+
+and are placed for ``max(Y, min(E - 4, Z + 2))``, with *Z* = *B* in the
+first row and *A* otherwise: for *Y*, or later when the flip
+came more than four ticks after it, but no later than two ticks after *Z*.
+A low pulse on an idle line just before a start edge makes *A* early, and
+``E - 4`` bounds how early; a high pulse early in the start bit delays the
+flip by up to five ticks, and the two-tick limit bounds how late that moves
+the samples. A pulse that made the start edge has left the filter short, so
+that it flips up to two ticks early; the real start edge comes while the
+edge register is locked, on a high filtered line. On a clean line *B* = *A*
+= ``E - 2``, ``est == age == 2`` and ``lead == 0``. A start edge before *S*
+or on it also comes from a sender fast by two ticks a frame or more, or
+behind a frame placed late; a high pulse early in its start bit then moves
+its samples up to two ticks later, or to the pulse's end when the pulse
+covers *S* or the tick after it.
+
+A low pulse before the edge can leave the filter so short that it flips
+with ``est`` 0 or 1; so can the first start edge after an enable, which is
+taken whatever the filter had counted before it (section 4.4). ``lead`` is
+then -2 or -1: ``tcnt`` starts at ``8 + lead`` and wraps to 0 on its way to
+HALF-1, so the re-qualification still comes on tick ``4 - lead`` and the
+samples are placed for that edge. A lead of 3 starts START at HALF-1: the
+re-qualification comes on the first tick after the HUNT→START cycle.
 
 ``lead`` moves every sample of the frame ``lead`` ticks earlier.
 
@@ -597,26 +635,36 @@ stops (each bit's samples are ticks ``a+8m`` to ``a+8m+7``, its indices 0 to
   m = 1..           a + 8m + 6             a+8m+2 .. a+8m+6 (indices 2..6)
   ================= ====================== ==================================
 
-Margins derived from it, in ticks, for one pulse of one or two tick samples
-per frame (either level):
+Margins derived from it, in ticks, for one pulse under two ticks per frame
+(either level):
 
-* In a bit: the pulse replaces at most two of the five votes, so the bit
-  value holds while the bit's own samples fill indices 2..6, i.e. with its
-  leading edge up to 2 ticks late and its trailing edge up to 1 tick early;
-  with the pulse outside the five, the window may move by -4..+3 ticks.
-* At the start edge: a low pulse before the edge moves the estimated edge
-  by -2..0 ticks, a high pulse in the start bit by 0..+3, and one of each
-  by -2..+3 (the filter's flip alone would move by -2..+5). A frame with
-  a pulse in a data, parity or stop bit, behind a stop bit that carried
-  one, is placed within -2..0, inside the -2..+1 that bit allows; a frame
-  whose pulse lies in its start bit has clean data bits, which allow
-  -4..+3.
+* In a bit: the pulse replaces at most three of the five votes, and a bare
+  run of three is overturned, so the bit value holds while the five votes
+  are the bit's own samples. With a bit edge on a tick's clock, a bit's
+  first and last tick samples (indices 0 and 7) can fall in the
+  neighbouring bit; indices 1..6 cannot. A bit with a pulse of its own
+  therefore holds for a placement within -1..0 ticks (the votes on indices
+  1..6); a clean bit, whose vote across one edge equals its middle sample,
+  for -3..+2.
+* At the start edge: a low pulse in the previous frame's last stop bit,
+  with the frame right behind it, moves the estimated edge by -1..0 ticks
+  (-1 for a pulse from *S* - 1 to *S* + 1, or where the frame's first low
+  tick sample comes three ticks after *S*); a high pulse in the start bit
+  by 0..+2 from *A* (the filter's flip alone would move by -2..+5), also
+  behind such a stop bit, where a pulse that begins at the edge itself,
+  before its first tick sample, makes *A* late by the tick samples it
+  covers, as a later edge would; a low pulse on an idle line just before
+  the edge by -3..0. A frame with a pulse in a data, parity or stop bit,
+  behind a clean stop bit or one with a pulse, is therefore placed within
+  the -1..0 that bit allows; a frame whose pulse lies in its start bit has
+  clean data bits.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
-* These hold for tick periods of two clocks or more (section 3): a pulse
-  under two ticks then covers at most three tick samples, and a high run
-  that the edge lock keeps (section 4.4) at most two after a pulse of three.
+* These hold at the nominal rate for tick periods of two clocks or more
+  (section 3): a pulse under two ticks then covers at most three tick
+  samples. A pulse on an idle line less than three ticks before a start
+  edge counts as that frame's pulse.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,
@@ -1850,11 +1898,11 @@ cp_rx_negative_lead          at OVERSAMPLE 8, a start with ``est`` 0 or 1 (the
                              the end of a stop bit): ``tcnt`` starts at
                              8 + lead and wraps to 0, the frame is received as
                              sent
-cp_rx_later_edge             at OVERSAMPLE 8, a start placed for a candidate
-                             edge after the start edge (``est`` below
-                             ``min(age, 4)``): behind a low pulse at the end of
-                             a stop bit, and after a high pulse early in the
-                             start bit
+cp_rx_next_edge              at OVERSAMPLE 8, a start whose samples follow the
+                             next edge (``base`` below ``age``): with the start
+                             edge before *S* (a low pulse in the stop bit) and
+                             with it on *S* or the tick after it; and a start
+                             with ``est`` 5 (lead 3)
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing
