@@ -1,8 +1,8 @@
 // UART receiver on the filtered line: start re-qualification at mid-bit,
 // mid-bit data, parity and stop sampling on the oversample tick (at 8x a
-// majority vote of the synchronized line, timed from the raw start edge, its
-// stop decisions one clock after their tick), break and idle-gap detection,
-// the start-edge timestamp, and a one-entry frame register to the packer.
+// majority vote of the synchronized line, timed from an estimate of the start
+// edge, its stop decisions one clock after their tick), break and idle-gap
+// detection, the start-edge timestamp, and a one-entry frame register.
 `include "ot_assert.svh"
 
 module ot_uart_rx
@@ -155,33 +155,36 @@ module ot_uart_rx
   // absorbs the shift a short pulse next to an edge gives the filter's flip.
   // At 8x it would not: there each sample is the majority of five tick
   // samples of the synchronized line (this tick's and the four before it),
-  // and the frame's timing is placed for the start edge: the last falling
-  // edge before the filter's flip, but at most three ticks after the one the
-  // edge register takes and at most four ticks before the flip.
+  // and the frame's timing is placed for the start edge the edge register
+  // takes, or, where that edge lies in the previous frame's last stop bit,
+  // for the first falling edge after it.
   if (OVERSAMPLE == 8) begin : g_vote
     localparam int unsigned HistW = 4;
-    // The ages count to 7 and 4, which the 8x tick counter's width holds.
+    // The ages count to 7, which the 8x tick counter's width holds.
     localparam int unsigned AgeW = TcntW;
     localparam int unsigned VoteW = 3;
     localparam int unsigned Votes = HistW + 1;
     // A run of three votes can begin at the oldest, second or third vote.
     localparam int unsigned RunLen = 3;
     localparam int unsigned RunStarts = Votes - RunLen + 1;
-    // The samples are placed at most this many ticks before the flip; the
-    // raw age counts on far enough to reach it after LaterEdgeMax is taken off.
-    localparam logic [AgeW-1:0] AgeMax = AgeW'(4);
-    localparam logic [AgeW-1:0] RawAgeMax = '1;
-    // A later edge is taken at most this many ticks after the raw start edge:
-    // it may also end a high pulse early in the start bit, where the raw
-    // start edge is the right one.
-    localparam logic [AgeW-1:0] LaterEdgeMax = AgeW'(3);
+    localparam logic [AgeW-1:0] AgeMax = '1;
+    // An edge more than this many ticks before the flip may be a low pulse's
+    // just before the real edge: the samples move towards the flip, ...
+    localparam logic [AgeW-1:0] FlipAgeMax = AgeW'(4);
+    // ... but at most this many ticks, as the flip also comes late behind a
+    // high pulse early in the start bit. For a start edge on the last stop
+    // sample tick or the tick after it, the next edge is taken at most as
+    // many ticks later, for the same reason.
+    localparam logic [AgeW-1:0] LateMax = AgeW'(2);
+    // The largest estimate, which the lead of 3 at HALF-1 holds.
+    localparam logic [AgeW-1:0] EstMax = AgeMax - LateMax;
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
-    // The lead is est_age - FilterDelay, -2..2 ticks. A negative lead loads
+    // The lead is est_age - FilterDelay, -2..3 ticks. A negative lead loads
     // tcnt that many ticks short of a full bit count (OS + lead): START then
     // counts up through OS-1, wraps to 0 like any bit count and reaches
-    // HALF-1 after HALF - lead ticks, the same as for a lead of 0..2.
-    localparam logic [TcntW-1:0] TcntLeadMax = AgeMax - FilterDelay;
+    // HALF-1 after HALF - lead ticks, the same as for a lead of 0..3.
+    localparam logic [TcntW-1:0] TcntLeadMax = EstMax - FilterDelay;
     localparam logic [TcntW-1:0] TcntLeadWrap = TcntW'(OVERSAMPLE - int'(FilterDelay));
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
     // A bare majority: the minority's count of two, or the majority's three.
@@ -191,9 +194,13 @@ module ot_uart_rx
     logic [    HistW-1:0] phist_q;  // the clock sample before each of them
     logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating at 7
     logic [     AgeW-1:0] age_d;
-    logic [     AgeW-1:0] fall_age_q;  // ticks since the last start-edge candidate, to 4
-    logic [     AgeW-1:0] fall_age_d;
-    logic [     AgeW-1:0] age_later;  // age - LaterEdgeMax, at least 0
+    logic [     AgeW-1:0] next_age_q;  // ticks since the next edge (else the start edge), to 7
+    logic [     AgeW-1:0] next_age_d;
+    logic [     AgeW-1:0] age_late;  // age - LateMax, at least 0
+    logic [     AgeW-1:0] base_age;  // ticks since the edge the samples follow
+    logic [     AgeW-1:0] bound_age;  // ticks since the edge they stay at most LateMax after
+    logic [     AgeW-1:0] bound_late;  // bound_age - LateMax, at least 0
+    logic [     AgeW-1:0] est_min;  // the estimate at least: max(FlipAgeMax, bound_late)
     logic [     AgeW-1:0] est_age;  // ticks since the edge the samples are placed for
     logic [    VoteW-1:0] vote_ones;
     logic                 vote_major;
@@ -205,71 +212,132 @@ module ot_uart_rx
     logic                 run_newest;  // one that ends on this tick's vote
     logic                 raw_edge;
     logic                 edge_new_q;  // the start edge register loaded, no tick took it yet
-    logic                 fall_high;  // a falling edge of sync on a high filtered line
-    logic                 fall_edge;
-    logic                 fall_new_q;  // a candidate edge fell, no tick took it yet
+    logic                 next_fall;  // a falling edge on a high filtered line, locked
+    logic                 next_wait_q;  // no next edge taken since the start edge loaded
+    logic                 next_new_q;  // the next edge fell, no tick took it yet
+    logic                 next_edge;  // this tick takes the next edge
+    logic                 last_stop_tick;  // the frame's last stop sample tick
+    logic                 stop_recent_q;  // no tick since the last stop sample tick
+    logic                 stop_gap_q;  // sync high on that tick or the tick after it
+    logic                 in_frame;  // a frame past its start bit
+    logic                 edge_in_frame_q;  // the start edge came before the last stop sample
+    logic                 edge_at_stop_q;  // it came on that tick or the tick after it
 
     // The raw start edge is the one the edge register takes (a falling edge
     // after a high run the filter passes); the age counts from its first low
     // tick sample. A low pulse at the end of a stop bit, with the next frame
-    // right behind, is such an edge too, and the real start edge then falls
-    // while the edge register is locked: the fall age counts from the first
-    // low tick sample of the last falling edge before the filter flips low.
+    // right behind it, is such an edge too: the high run after the pulse is
+    // too short to unlock the register, so the real start edge falls while
+    // it is locked, on a high filtered line. The next age counts from the
+    // first low tick sample of the first such edge after the start edge.
     assign raw_edge  = !sync_i && (edge_load || edge_new_q);
-    assign fall_high = !sync_i && sync_prev_q && line_i;
-    assign fall_edge = !sync_i && (edge_load || fall_high || fall_new_q);
+    assign next_fall = !sync_i && sync_prev_q && line_i && !edge_load;
+    assign next_edge = !sync_i && next_wait_q && (next_fall || next_new_q);
 
     always_comb begin
       age_d      = age_q;
-      fall_age_d = fall_age_q;
+      next_age_d = next_age_q;
       if (tick_i) begin
         if (raw_edge) begin
           age_d = '0;
-        end else if (age_q != RawAgeMax) begin
+        end else if (age_q != AgeMax) begin
           age_d = age_q + AgeW'(1);
         end
-        if (fall_edge) begin
-          fall_age_d = '0;
-        end else if (fall_age_q != AgeMax) begin
-          fall_age_d = fall_age_q + AgeW'(1);
+        if (raw_edge || next_edge) begin
+          next_age_d = '0;
+        end else if (next_age_q != AgeMax) begin
+          next_age_d = next_age_q + AgeW'(1);
         end
       end
     end
 
+    // Where the start edge lies against the previous frame's stop bit,
+    // judged at its first low tick sample: before the last stop sample tick
+    // of a frame past its start bit, only a pulse in the stop bit (or a
+    // sender fast by more than two ticks a frame) puts it there.
+    assign last_stop_tick = stop_tick && ((state_q == RX_STOP2) || !cfg_i.two_stop);
+    assign in_frame = (state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
+        (state_q == RX_STOP2);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        hist_q     <= '1;
-        phist_q    <= '1;
-        age_q      <= RawAgeMax;
-        fall_age_q <= AgeMax;
-        edge_new_q <= 1'b0;
-        fall_new_q <= 1'b0;
+        hist_q          <= '1;
+        phist_q         <= '1;
+        age_q           <= AgeMax;
+        next_age_q      <= AgeMax;
+        edge_new_q      <= 1'b0;
+        next_wait_q     <= 1'b0;
+        next_new_q      <= 1'b0;
+        stop_recent_q   <= 1'b0;
+        stop_gap_q      <= 1'b0;
+        edge_in_frame_q <= 1'b0;
+        edge_at_stop_q  <= 1'b0;
       end else begin
         if (tick_i && raw_edge) begin
           edge_new_q <= 1'b0;
         end else if (edge_load) begin
           edge_new_q <= 1'b1;
         end
-        if (tick_i && fall_edge) begin
-          fall_new_q <= 1'b0;
-        end else if (edge_load || fall_high) begin
-          fall_new_q <= 1'b1;
+        if (edge_load) begin
+          next_wait_q <= 1'b1;
+        end else if (tick_i && next_edge) begin
+          next_wait_q <= 1'b0;
+        end
+        if (edge_load || (tick_i && next_edge)) begin
+          next_new_q <= 1'b0;
+        end else if (next_fall && next_wait_q) begin
+          next_new_q <= 1'b1;
         end
         if (tick_i) begin
-          hist_q  <= {hist_q[HistW-2:0], sync_i};
-          phist_q <= {phist_q[HistW-2:0], sync_prev_q};
+          hist_q        <= {hist_q[HistW-2:0], sync_i};
+          phist_q       <= {phist_q[HistW-2:0], sync_prev_q};
+          stop_recent_q <= last_stop_tick;
+          if (last_stop_tick) begin
+            stop_gap_q <= sync_i;
+          end else if (stop_recent_q) begin
+            stop_gap_q <= stop_gap_q || sync_i;
+          end
+        end
+        if (tick_i && raw_edge) begin
+          edge_at_stop_q  <= last_stop_tick || stop_recent_q;
+          edge_in_frame_q <= in_frame && !last_stop_tick && !stop_recent_q;
+        end else if (edge_load) begin
+          edge_in_frame_q <= 1'b0;
+          edge_at_stop_q  <= 1'b0;
         end
         age_q      <= age_d;
-        fall_age_q <= fall_age_d;
+        next_age_q <= next_age_d;
       end
     end
 
-    // The samples follow the last edge, but never more than LaterEdgeMax
-    // ticks after the raw start edge, and never more than AgeMax ticks before
-    // the flip. With no later edge this is min(age, AgeMax).
-    assign age_later = (age_q > LaterEdgeMax) ? (age_q - LaterEdgeMax) : '0;
-    assign est_age   = (fall_age_q > age_later) ? fall_age_q :
-                       ((age_later > AgeMax) ? AgeMax : age_later);
+    // The samples follow the next edge when the start edge came inside the
+    // previous frame and the line was high again on the last stop sample
+    // tick or the tick after it (the end of a stop bit after a low pulse);
+    // the next edge, but at most LateMax ticks after the start edge, when it
+    // came inside the frame otherwise, or on that tick or the tick after it;
+    // else the start edge. With no next edge all three follow the start
+    // edge. The estimate is the followed edge's age, at most
+    // FlipAgeMax, so that the samples move towards the flip from an edge
+    // long before it, but by no more than to LateMax ticks after the next
+    // edge (first case) or the start edge (the others).
+    assign age_late = (age_q > LateMax) ? (age_q - LateMax) : '0;
+
+    always_comb begin
+      if (edge_in_frame_q && stop_gap_q) begin
+        base_age  = next_age_q;
+        bound_age = next_age_q;
+      end else if (edge_in_frame_q || edge_at_stop_q) begin
+        base_age  = (next_age_q > age_late) ? next_age_q : age_late;
+        bound_age = age_q;
+      end else begin
+        base_age  = age_q;
+        bound_age = age_q;
+      end
+    end
+
+    assign bound_late = (bound_age > LateMax) ? (bound_age - LateMax) : '0;
+    assign est_min = (bound_late > FlipAgeMax) ? bound_late : FlipAgeMax;
+    assign est_age = (base_age < est_min) ? base_age : est_min;
 
     always_comb begin
       for (int j = 0; j < HistW; j++) begin
@@ -337,20 +405,25 @@ module ot_uart_rx
                         (TcntLeadWrap + est_age);
 
 `ifndef SYNTHESIS
-    `OT_ASSERT(a_fall_age_range, fall_age_q <= AgeMax)
-    // The raw start edge is a candidate too, so the last one is never older.
-    `OT_ASSERT(a_fall_age_newer, fall_age_q <= age_q)
-    `OT_ASSERT(a_fall_new_with_edge_new, edge_new_q |-> fall_new_q)
-    `OT_ASSERT(a_est_age_range, est_age <= AgeMax && est_age >= age_later)
-    `OT_ASSERT(a_est_age_plain,
-               fall_age_q == AgeMax || fall_age_q == age_q |->
-               est_age == ((age_q > AgeMax) ? AgeMax : age_q))
+    // The next age restarts with the age, so it is never older.
+    `OT_ASSERT(a_next_age_newer, next_age_q <= age_q)
+    `OT_ASSERT(a_next_new_waits, next_new_q |-> next_wait_q)
+    `OT_ASSERT(a_edge_place_one, !(edge_in_frame_q && edge_at_stop_q))
+    `OT_ASSERT(a_est_age_range, est_age <= EstMax && est_age <= base_age)
+    // Without a next edge every place of the start edge gives its estimate.
+    `OT_ASSERT(a_est_age_plain, next_age_q == age_q |-> base_age == age_q)
     `OT_ASSERT(a_age_at_start,
                start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
     `OT_ASSERT(a_tcnt_start,
                state_q == RX_START |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
     `OT_ASSERT(a_hist_hold_off_tick,
                !tick_i |=> $stable(hist_q) && $stable(phist_q) && $stable(age_q))
+    `OT_ASSERT(a_next_hold_off_tick,
+               !tick_i |=> $stable(next_age_q) && $stable(stop_recent_q) && $stable(stop_gap_q))
+    // The start edge's place is decided only on the tick of its first low sample.
+    `OT_ASSERT(
+        a_edge_place_at_tick,
+        !(tick_i && raw_edge) && !edge_load |=> $stable(edge_in_frame_q) && $stable(edge_at_stop_q))
     // Four or five votes of one level always decide; only a bare majority
     // can be overturned or left to the next clock sample, and at most one
     // run of three exists among five votes.
