@@ -27,13 +27,21 @@ HIGH_TICKS_MAX = 3
 # ts_clear_i is high in the arm cycle and the TsSyncLatency cycles after it.
 TS_CLEAR_CYCLES = TS_SYNC_LATENCY + 1
 IDLE_TICKS_MAX = 4095
-# The 8x start estimate (spec 4.3): lead = min(age, 4) - 2. The age is at
-# least 2 in a HUNT->START cycle whose start edge followed a high run the
-# filter passes; the first start edge after an enable can come with the
-# filter's count short of saturation, and then at age 0 or 1. A negative lead
-# starts tcnt at OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0
-# on its way to HALF-1.
-LEAD_MIN, LEAD_MAX = -2, 2
+# The 8x start estimate (spec 4.3). ``age`` counts ticks from the first low
+# tick sample of the start edge the edge register takes, ``next_age`` from
+# that of the next edge (the first falling edge after it on a high filtered
+# line while the register is locked; without one it equals ``age``); both
+# saturate at 7. Where the start edge lies against the previous frame's last
+# stop sample tick S picks the edge the samples follow (base) and the one
+# they stay at most LATE_MAX ticks after (bound): est = min(base, max(4,
+# bound - 2)), at most 5, lead = est - 2. A low pulse before the edge, or the
+# first start edge after an enable, can leave the filter's count short of
+# saturation and the estimate at 0 or 1. A negative lead starts tcnt at
+# OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0 on its way
+# to HALF-1; a lead of 3 starts it at HALF-1.
+AGE_MAX, FLIP_AGE_MAX, LATE_MAX, FILTER_DELAY = 7, 4, 2, 2
+EST_MAX = AGE_MAX - LATE_MAX
+LEAD_MIN, LEAD_MAX = -FILTER_DELAY, EST_MAX - FILTER_DELAY
 FILTER_MAX = 3
 NEVER = float("inf")
 
@@ -216,6 +224,23 @@ class GlitchFilter:
         self.prev = sync
 
 
+def start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
+    """The 8x estimate ``est`` of spec 4.3, read in the HUNT->START cycle:
+    the samples follow the next edge when the start edge came before S with
+    the line high on S or the tick after it, the next edge but at most
+    LATE_MAX ticks after the start edge when it came before S otherwise or
+    on S or the tick after it, else the start edge; moved towards the flip
+    from an edge more than FLIP_AGE_MAX ticks before it, but no more than
+    LATE_MAX ticks past the bound."""
+    if edge_in_frame and stop_gap:
+        base = bound = next_age
+    elif edge_in_frame or edge_at_stop:
+        base, bound = max(next_age, age - LATE_MAX), age
+    else:
+        base = bound = age
+    return min(base, max(FLIP_AGE_MAX, bound - LATE_MAX))
+
+
 def vote_os8(hist, phist, sync):
     """The 8x sample value (spec 4.3) as (bv, newest). ``v`` is the majority
     of the five votes ``s = hist[3], hist[2], hist[1], hist[0], sync``
@@ -363,8 +388,16 @@ class _RxEngine:
         # 8x vote: hist[0] the newest tick sample, phist[k] the clock sample
         # before hist[k]; age counts ticks from the first low tick sample at
         # or after the start edge the edge register takes (edge_new: it
-        # loaded and no tick has taken it yet)
-        hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], 4, False
+        # loaded and no tick has taken it yet), next_age from the one at or
+        # after the next edge (next_wait: the register loaded and no tick has
+        # taken a next edge since; next_new: one fell and no tick has taken
+        # it yet)
+        hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], AGE_MAX, False
+        next_age, next_wait, next_new = AGE_MAX, False, False
+        # Where the start edge lies against the last stop sample tick S of a
+        # frame, decided on the tick that resets age; stop_recent: the last
+        # tick was S; stop_gap: sync high on S or on the tick after it.
+        edge_in_frame, edge_at_stop, stop_recent, stop_gap = False, False, False, False
         # A newest run decided by the next cycle's sync (spec 4.3): None,
         # ("data", bit), ("parity",) or ("start",).
         late_fix = None
@@ -489,6 +522,9 @@ class _RxEngine:
                     holds_start = adopting and not same
 
             new_state = state
+            # the frame's last stop sample tick S (spec 4.3): the first
+            # stop's with one stop bit, the second's with two
+            last_stop_tick = False
             # -- edge register (spec 4.4): a falling edge while edge_lock is 0,
             # in every state; a load in a ts_clear cycle is stale too. A load
             # sets the lock; a cycle with sync high clears it when high_ticks
@@ -572,10 +608,14 @@ class _RxEngine:
                     idle_ticks = 0
                     data = 0
                     new_state = START
-                    lead = min(age, 4) - 2 if self.os == 8 else 0
+                    # samples placed for the edge the start edge's place
+                    # picks, moved towards the flip from one long before
+                    # it, but no more than two ticks past the bound (spec
+                    # 4.3)
+                    est = start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap)
+                    lead = est - FILTER_DELAY if self.os == 8 else 0
                     self.starts.append((cycle, lead))
                     if self.os == 8:
-                        # samples placed for the raw start edge (spec 4.3):
                         # a negative lead starts tcnt a full bit count short
                         assert LEAD_MIN <= lead <= LEAD_MAX, \
                             f"8x lead {lead} in the HUNT->START cycle {cycle}"
@@ -632,6 +672,7 @@ class _RxEngine:
                     # a stop sample tick: decided here at 16x; at 8x the vote
                     # and whether it is a newest run are kept for the next cycle
                     tcnt = 0
+                    last_stop_tick = state == STOP2 or not cur_cfg.two_stop
                     if state == STOP1:
                         frame.stop_tick_cycle = cycle
                     if self.os == 8:
@@ -654,14 +695,37 @@ class _RxEngine:
             # -- 8x vote registers: every tick, in every state
             if self.os == 8:
                 raw_edge = sync_now == 0 and (edge_load or edge_new)
+                # the next edge: a falling edge on a high filtered line that
+                # the lock keeps out of the edge register, the first after
+                # the start edge (next_wait)
+                next_fall = sync_fall and line_now == 1 and not edge_load
+                next_edge = sync_now == 0 and next_wait and (next_fall or next_new)
+                if tick and raw_edge:
+                    # the start edge's place against the last stop sample tick
+                    edge_at_stop = last_stop_tick or stop_recent
+                    edge_in_frame = not edge_at_stop and state in (DATA, PARITY, STOP1, STOP2)
+                elif edge_load:
+                    edge_in_frame = edge_at_stop = False
                 if tick:
-                    age = 0 if raw_edge else min(age + 1, 4)
+                    age = 0 if raw_edge else min(age + 1, AGE_MAX)
+                    next_age = 0 if raw_edge or next_edge else min(next_age + 1, AGE_MAX)
                     hist = [sync_now] + hist[:3]
                     phist = [sync_levels.at(cycle - 1)] + phist[:3]
+                    if last_stop_tick:
+                        stop_gap = sync_now == 1
+                    elif stop_recent:
+                        stop_gap = stop_gap or sync_now == 1
+                    stop_recent = last_stop_tick
                 if tick and raw_edge:
                     edge_new = False
                 elif edge_load:
                     edge_new = True
+                if edge_load:
+                    next_wait, next_new = True, False
+                elif tick and next_edge:
+                    next_wait, next_new = False, False
+                elif next_fall and next_wait:
+                    next_new = True
 
             # -- glitch filter (spec 4.2), channel only: a tick or a
             # flip_wait cycle steps it; the cycle after either is looked at
@@ -911,16 +975,22 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # estale: the edge register's value predates a clear; fstale: the frame in
     # flight is dropped; dd: the data_done flop (the cycle after the last bit).
     # The filter: cnt, line (line_q), fw (flip_wait), pre (pre[0], pre[1]);
-    # its prev is sync_prev. The 8x vote: hist, phist, age.
+    # its prev is sync_prev. The 8x vote: hist, phist, age and enew, nage
+    # (next_age), nwait (next_wait), nnew (next_new), the start edge's place
+    # einf (edge_in_frame) and eats (edge_at_stop), srec (the last tick was
+    # the last stop sample tick S) and sgap (stop_gap).
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
-                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=4, enew=0, fix=None, sdue=None,
+                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=7, enew=0, nage=7, nwait=0, nnew=0,
+                einf=0, eats=0, srec=0, sgap=0,
+                fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
                 high=HIGH_TICKS_MAX, early=1, lock=0, tick_lock=0)
     clears = set(ts_clear)
     valid_trace, taken, discarded, start_loads, false_starts = [], [], [], [], []
-    # (HUNT->START cycle, lead), and the ticks that reset the 8x age
-    starts, age_resets = [], []
+    # (HUNT->START cycle, lead), the ticks that reset the 8x age and those
+    # that take a next edge, and the last stop sample ticks S
+    starts, age_resets, next_resets, last_stop_ticks = [], [], [], []
     active = ChCfg()
     last_adopt = -1
     frames, adopts, frame, dropped, edge_loads = [], [], None, [], []
@@ -942,7 +1012,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # Per cycle: the tick and the synchronized line; and the ticks with a
     # low sample right after three high ones that reset no age (no start
     # edge loaded since the last reset: a high run the edge lock kept).
-    ticks_seen, sync_seen, kept_runs = [], [], []
+    ticks_seen, sync_seen, line_seen, kept_runs = [], [], [], []
     for cycle in range(end_cycle):
         # edge `cycle`: every flop takes its next value from cycle-1
         if cycle in meta_of:
@@ -988,6 +1058,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         states.append(state)
         ticks_seen.append(tick)
         sync_seen.append(regs["sync"])
+        line_seen.append(line)
         # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
         # at an idle point, or one whose clamped settings equal the active ones.
         pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
@@ -1028,6 +1099,29 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             age_resets.append(cycle)
         elif load_now:
             nxt["enew"] = 1
+        # The next edge: a falling edge while the lock holds the edge
+        # register, on a high filtered line; only the first one after each
+        # load counts (nwait), on its first low tick sample.
+        locked_fall = regs["sync"] == 0 and regs["sync_prev"] == 1 and regs["lock"] and line
+        takes_next = tick and regs["sync"] == 0 and regs["nwait"] and (locked_fall or regs["nnew"])
+        if takes_next:
+            next_resets.append(cycle)
+        if load_now:
+            nxt["nwait"], nxt["nnew"] = 1, 0
+        elif takes_next:
+            nxt["nwait"], nxt["nnew"] = 0, 0
+        elif locked_fall and regs["nwait"]:
+            nxt["nnew"] = 1
+        # S: the stop sample tick of the frame's last stop bit.
+        at_s = bool(tick) and regs["tcnt"] == oversample - 1 and (
+            state == STOP2 or (state == STOP1 and not cfg.two_stop))
+        if at_s:
+            last_stop_ticks.append(cycle)
+        if tick and raw_edge:
+            nxt["eats"] = int(at_s or bool(regs["srec"]))
+            nxt["einf"] = int(not nxt["eats"] and state in (DATA, PARITY, STOP1, STOP2))
+        elif load_now:
+            nxt["eats"] = nxt["einf"] = 0
         total = regs["acc"] + cfg.baud_inc
         nxt["acc"] = total % (1 << acc_w)
         nxt["tick"] = total >> acc_w
@@ -1050,7 +1144,13 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["pre"] = (regs["sync_prev"], regs["pre"][0])
             if oversample == 8:
                 hist = regs["hist"]
-                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 4)
+                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 7)
+                nxt["nage"] = 0 if raw_edge or takes_next else min(regs["nage"] + 1, 7)
+                nxt["srec"] = int(at_s)
+                if at_s:
+                    nxt["sgap"] = regs["sync"]
+                elif regs["srec"]:
+                    nxt["sgap"] = regs["sgap"] | regs["sync"]
                 nxt["hist"] = (regs["sync"],) + hist[:3]
                 nxt["phist"] = (regs["sync_prev"],) + regs["phist"][:3]
         nxt["cnt"], nxt["line"] = cnt, line_q
@@ -1167,7 +1267,18 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 frame.gap = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
                 nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
                 if oversample == 8:
-                    lead = min(regs["age"], 4) - 2
+                    # the edge the samples follow (base) and the one they
+                    # stay at most two ticks after (bound), by the start
+                    # edge's place against S; at most four ticks before the
+                    # flip unless that passes the bound by more than two
+                    age, nage = regs["age"], regs["nage"]
+                    if regs["einf"] and regs["sgap"]:
+                        follow, limit = nage, nage
+                    elif regs["einf"] or regs["eats"]:
+                        follow, limit = max(nage, age - 2), age
+                    else:
+                        follow, limit = age, age
+                    lead = min(follow, max(4, limit - 2)) - 2
                     assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
                     # tcnt = 8 + lead for a negative lead
                     nxt["tcnt"] = oversample + lead if lead < 0 else lead
@@ -1236,7 +1347,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             adopts.append(cycle)
         # keep the synchronizer values of this cycle; the rest advance
         for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "age", "enew",
-                    "fix", "sdue",
+                    "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
                     "par",
@@ -1248,7 +1359,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      line_wait_held=line_wait_held, early_releases=early_releases,
                      line_wait_pending=line_wait_pending, line_wait_pulses=line_wait_pulses,
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
-                     starts=starts, age_resets=age_resets, ticks=ticks_seen, sync=sync_seen,
+                     starts=starts, age_resets=age_resets, next_resets=next_resets,
+                     last_stop_ticks=last_stop_ticks,
+                     ticks=ticks_seen, sync=sync_seen, line=line_seen,
                      kept_runs=kept_runs, stop_high_line_low=stop_high_line_low,
                      late_stops=late_stops,
                      unlocked_loads=unlocked_loads,
@@ -1630,31 +1743,103 @@ def _disabled_edge_check(count=120):
     return dict(cover)
 
 
-def _lead_oracle(trace):
-    """Spec 4.3's start estimate read directly from a per-clock trace: the
-    age resets on the first low tick sample at or after each start edge the
-    edge register takes (spec 4.4), so the lead of a HUNT->START cycle S is
-    min(ticks after the last such reset before S, and before S, 4) - 2 (the
-    reset value 4 when none came). Returns [(S, lead)]."""
+# Rows of spec 4.3's placement table: the start edge before S with the line
+# high on S or the tick after it, before S otherwise or on S or the tick
+# after it, and later.
+PLACE_ROWS = ("before_s_high", "near_s", "later")
+
+
+def _start_placements(trace):
+    """Spec 4.3's placement table read directly from a per-clock trace, in
+    tick indices, for every HUNT->START cycle H: E the last tick before H, A
+    the first low tick sample at or after the start edge (the last load of
+    the edge register before H whose first low tick sample is on E or
+    before), B the one at or after the next edge (the first falling edge of
+    sync after that load with the filtered line high, which the lock kept
+    out of the register) if that is on E or before, else A; S the last stop
+    sample ticks of the frames (trace "last_stop_ticks"). The row
+    (PLACE_ROWS): "near_s" for A on S or on the tick after S; for A in
+    DATA, PARITY, STOP1 or STOP2 "before_s_high" with sync high on the last
+    S up to E or on the tick after it (up to E), else "near_s"; otherwise,
+    or after a later load whose first low tick sample has not come,
+    "later". Y and Z by the row, the samples placed for max(Y, min(E - 4,
+    Z + 2)); A and B at most seven ticks before E, as far as the 3-bit ages
+    reach. Returns {H: dict(row, E, A, B, Y, placed, est)}."""
     from bisect import bisect_left
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
-    resets = set()
-    for load in trace["edge_loads"]:
-        index = bisect_left(ticks, load)
-        while index < len(ticks) and trace["sync"][ticks[index]]:
+    sync, line, states = trace["sync"], trace["line"], trace["states"]
+    loads = trace["edge_loads"]
+    load_set = set(loads)
+    stops = [bisect_left(ticks, cycle) for cycle in trace["last_stop_ticks"]]
+    stop_set = set(stops)
+
+    def first_low(cycle):
+        index = bisect_left(ticks, cycle)
+        while index < len(ticks) and sync[ticks[index]]:
             index += 1
-        if index < len(ticks):
-            resets.add(ticks[index])
-    resets = sorted(resets)
-    out = []
+        return index
+
+    out = {}
     for start, _ in trace["starts"]:
-        index = bisect_left(resets, start) - 1
-        if index < 0:
-            age = 4
+        last = bisect_left(ticks, start) - 1
+        earlier = [(first_low(cycle), cycle) for cycle in loads if cycle < start]
+        taken = [item for item in earlier if item[0] <= last]
+        row = "later"
+        if taken:
+            first_a, load = max(taken)
+            first_b = first_a
+            falls = [cycle for cycle in range(load + 1, start)
+                     if not sync[cycle] and sync[cycle - 1] and line[cycle]
+                     and cycle not in load_set]
+            if falls and first_low(falls[0]) <= last:
+                first_b = first_low(falls[0])
+            if not any(load < cycle < start for cycle in loads):
+                if first_a in stop_set or first_a - 1 in stop_set:
+                    row = "near_s"
+                elif states[ticks[first_a]] in (DATA, PARITY, STOP1, STOP2):
+                    recent = [index for index in stops if index <= last]
+                    gap = bool(recent) and (sync[ticks[recent[-1]]] or (
+                        recent[-1] + 1 <= last and sync[ticks[recent[-1] + 1]]))
+                    row = "before_s_high" if gap else "near_s"
         else:
-            age = bisect_left(ticks, start) - bisect_left(ticks, resets[index]) - 1
-        out.append((start, min(age, 4) - 2))
+            first_a = first_b = last - AGE_MAX
+        first_a = max(first_a, last - AGE_MAX)
+        first_b = max(first_b, last - AGE_MAX)
+        if row == "before_s_high":
+            follow, bound = first_b, first_b
+        elif row == "near_s":
+            follow, bound = min(first_b, first_a + LATE_MAX), first_a
+        else:
+            follow, bound = first_a, first_a
+        placed = max(follow, min(last - FLIP_AGE_MAX, bound + LATE_MAX))
+        out[start] = dict(row=row, E=last, A=first_a, B=first_b, Y=follow, placed=placed,
+                          est=last - placed)
     return out
+
+
+def _lead_oracle(trace):
+    """The lead of every start by spec 4.3's placement table
+    (_start_placements): two ticks less than est, the distance of the tick
+    the samples are placed for from E. Returns [(H, lead)]."""
+    placements = _start_placements(trace)
+    return [(start, placements[start]["est"] - FILTER_DELAY) for start, _ in trace["starts"]]
+
+
+# Spec 4.3's margins at the start edge, in ticks from the frame's own first
+# low tick sample: behind a low pulse in the previous frame's last stop bit
+# the frame is placed for its own edge (a high pulse early in its start bit
+# moves it by 0..+2), except one tick before it behind a pulse on S - 1 to
+# S + 1 (the placement table's second row); a high pulse early in the start
+# bit of a frame on a clean line moves it by 0..+2, a low pulse on an idle
+# line less than three ticks before the start edge by -3..0. A high pulse
+# on the start bit's first three tick samples leaves its first low tick
+# sample three ticks late, and the table places the samples there: +3.
+BEHIND_STOP_PULSE_OFFSETS = (0,)
+BEHIND_START_PULSE_OFFSETS = (0, 1, 2)
+BEHIND_PULSE_ON_S_OFFSETS = (-1,)
+START_PULSE_OFFSETS = (0, 1, 2)
+START_PULSE_ON_FIRST_SAMPLES_OFFSETS = (3,)
+IDLE_PULSE_OFFSETS = (-3, -2, -1, 0)
 
 
 # Start-bit shapes of the start-estimate streams (spec 4.3, 4.4): a high run
@@ -1664,17 +1849,26 @@ def _lead_oracle(trace):
 # a high pulse of up to ceil(2P) clock samples anywhere in the start bit, a
 # low pulse of up to ceil(2P) clock samples (or of exactly three tick
 # samples) ending one or two tick samples before the start edge, a start
-# edge on the clock of a tick sample with the line high for
-# the one clock after the third low tick sample (the filter's flip abandoned,
-# then completed on the fourth: lead 1), or none.
+# edge on the clock of a tick sample with the line high for the one clock
+# after the third low tick sample (the filter's flip abandoned, then
+# completed on the fourth; the falling edge after that clock, on a high
+# filtered line, is the next edge, which a start edge after S does not
+# follow: lead 1, the samples placed for the start edge), or none. The
+# placements spec 4.3's margins allow, in ticks from the start bit's first
+# tick sample: 0..+2 after a high pulse in the start bit (+3 for a run on
+# its first three tick samples, which leaves the first low one three ticks
+# late), -3..0 after a low pulse just before it, 0 for the others.
 START_BIT_SHAPES = ("rejected_high", "short_high", "low_before", "abandoned", "none")
+START_BIT_OFFSETS = {"rejected_high": START_PULSE_OFFSETS, "short_high": START_PULSE_OFFSETS,
+                     "low_before": IDLE_PULSE_OFFSETS, "abandoned": (0,), "none": (0,)}
 
 
 def _start_estimate_trial(rng):
     """8x 8N1 frames at nominal timing, ticks two to six clocks apart, each
     with one pulse under two ticks in or just before its start bit shaped
     as in START_BIT_SHAPES. Returns (pending copies, rx_i transitions, end
-    cycle, [(shape, k, data)] per frame)."""
+    cycle, [(shape, k, data, first tick sample of the start bit)] per
+    frame)."""
     from model.ot_types import ChCfg
     oversample = 8
     cfg = ChCfg(enable=1, data_bits=8, idle_gap=1,
@@ -1725,7 +1919,7 @@ def _start_estimate_trial(rng):
         for bit in range(1, 10):
             level = (data >> (bit - 1)) & 1 if bit < 9 else 1
             levels.append((edge(pos + oversample * bit), level))
-        plan.append((shape, k, data))
+        plan.append((shape, k, data, pos))
         pos += oversample * (10 + rng.randint(2, 4))
     end = ticks[pos]
     transitions = [(cycle - 1, level) for cycle, level in levels]
@@ -1734,11 +1928,12 @@ def _start_estimate_trial(rng):
 
 def _start_estimate_check(count=120):
     """Start-estimate streams (_start_estimate_trial): event model against
-    the per-clock simulation, both against _lead_oracle on every start, and
-    every frame as sent (one pulse under two ticks each, target 3). Must
-    exercise every shape, the rejected high run on every low tick sample of
-    the start bit up to the sixth, every lead from 0 to 2, and low samples
-    after three high ones that reset no age. Returns the counts."""
+    the per-clock simulation, both against _lead_oracle on every start,
+    every frame as sent (one pulse under two ticks each, target 3) and
+    placed within START_BIT_OFFSETS of its start bit's first tick sample.
+    Must exercise every shape, the rejected high run on every low tick
+    sample of the start bit up to the sixth, every lead from 0 to 2, and low
+    samples after three high ones that reset no age. Returns the counts."""
     import random
     from collections import Counter
     rng = random.Random("rx-model-self-check-start-estimate")
@@ -1752,10 +1947,16 @@ def _start_estimate_check(count=120):
                                  lambda c: 5 + 3 * c)
         assert model.starts == _lead_oracle(trace), (trial, model.starts, _lead_oracle(trace))
         got = [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
-        assert got == [(data, 0, 0, 0) for _, _, data in plan], (trial, plan, got)
+        assert got == [(data, 0, 0, 0) for _, _, data, _ in plan], (trial, plan, got)
         assert not model.false_starts, (trial, model.false_starts)
-        for shape, k, _ in plan:
+        placements = _start_placements(trace)
+        for (shape, k, _, first_low), frame in zip(plan, frames):
             cover[shape if k < 0 else f"{shape}_{k}"] += 1
+            offset = placements[frame.start_cycle]["placed"] - first_low
+            allowed = START_PULSE_ON_FIRST_SAMPLES_OFFSETS if (shape, k) == (
+                "rejected_high", 0) else START_BIT_OFFSETS[shape]
+            assert offset in allowed, (trial, shape, k, first_low, frame, offset)
+            cover[f"{shape}_placed_{offset}".replace("-", "minus")] += 1
         for _, lead in model.starts:
             cover[f"lead_{lead}"] += 1
         cover["kept_runs"] += len(trace["kept_runs"])
@@ -2258,8 +2459,11 @@ def _back_to_back_trial(rng, rate, oversample, two_stop=None, data_bits=None, pa
     Returns (pending copies, rx_i transitions, end cycle, ticks, plan): per
     frame a dict with the shape, the fields expected, the tick index of its
     first low tick sample, the cycle in which sync_i falls for its start
-    bit, the cycle in which it falls for its pulse (or None), and whether
-    the previous frame's pulse lies on its last stop bit right before it."""
+    bit, the cycle in which it falls for its pulse (or None), whether the
+    previous frame's pulse lies on its last stop bit right before it, its
+    bits and the clocks ``lag`` by which each bit edge leads its first tick
+    sample (0: on that tick's clock, unless the tick before is the clock
+    before it)."""
     from model.ot_types import ChCfg
     baud_inc = STOP_PULSE_RATES[rate]
     cfg = ChCfg(enable=1, trig_framing_en=1, trig_break_en=1, baud_inc=baud_inc,
@@ -2306,7 +2510,7 @@ def _back_to_back_trial(rng, rate, oversample, two_stop=None, data_bits=None, pa
                  "data": (rng.randint(1, stop1 - 1), rng.randint(3, oversample - 2)),
                  "none": None}[shape]
         item = dict(shape=shape, want=(data, 0, 0, 0), first_low=pos, start_edge=edge(pos),
-                    pulse_fall=None, pulse=pulse, behind_pulse=behind_pulse)
+                    pulse_fall=None, pulse=pulse, behind_pulse=behind_pulse, bits=bits, lag=lag)
         if pulse is not None:
             position, last = pulse
             end_tick = pos + oversample * position + last
@@ -2366,15 +2570,6 @@ def _start_edges(sync_transitions, ticks):
     return loads
 
 
-def _placed_first_tick(ticks, frame):
-    """Spec 4.3 at 8x: the tick index for which a frame's samples are
-    placed, max(A, E - 4), A the first low tick sample at or after its start
-    edge, E the last tick before its HUNT->START cycle."""
-    first_low = bisect_right(ticks, frame.edge_cycle - 1)
-    last_before = bisect_right(ticks, frame.start_cycle - 1) - 1
-    return max(first_low, last_before - 4)
-
-
 def _lock_stream_check():
     """The stream above: the event model against the per-clock simulation,
     the three ticks where the stream puts them, 0xFF's first stop sample on
@@ -2382,12 +2577,14 @@ def _lock_stream_check():
     passes (spec 4.4), and the high run between the pulse and 0x7E's start
     edge is under two tick samples: 0x7E's timestamp is the pulse's edge
     (the cycle after its first low sample, ts = cycle), every other frame's
-    its own start edge. Every frame's first stop sample tick is where the
-    spec places it for that edge (spec 4.3, _placed_first_tick): tick 8 * 9
-    + 6 from its first low tick sample for a frame on its own edge. 0x11,
-    0xFF and 0xA5 as sent; 0x7E, with a pulse in the frame before it and in
-    itself, is not asserted. Returns the frames' (data, parity_err,
-    framing_err, brk, timestamp) list."""
+    its own start edge. The lead of every start is that of spec 4.3's
+    placement table (_lead_oracle), every frame placed for its own first
+    low tick sample (0x7E's start edge before 0xFF's last stop sample tick
+    S with the line high on the tick after S: the samples follow the next
+    edge, 0x7E's own) and its first stop sample tick where the sampling
+    table puts it for that lead. Every frame as sent, 0x7E with a pulse in
+    the frame before it and in itself too. Returns the frames' (data,
+    parity_err, framing_err, brk, timestamp) list."""
     from model.ot_types import ChCfg
     cfg = ChCfg(enable=1, baud_inc=LOCK_STREAM_INC, trig_framing_en=1, trig_break_en=1)
     pend = [(0, cfg)]
@@ -2412,15 +2609,17 @@ def _lock_stream_check():
                      for first_low, _ in LOCK_STREAM_FRAMES], "the stream's edges moved"
     assert [(f.edge_cycle, f.ts) for f in frames] == [(c, c) for c in edges], (
         "lock stream", frames)
-    for index in (0, 1, 3):
-        got = (frames[index].data, frames[index].parity_err, frames[index].framing_err,
-               frames[index].brk)
-        assert got == (LOCK_STREAM_FRAMES[index][1], 0, 0, 0), ("lock stream", frames[index])
+    for frame, (_, data) in zip(frames, LOCK_STREAM_FRAMES):
+        got = (frame.data, frame.parity_err, frame.framing_err, frame.brk)
+        assert got == (data, 0, 0, 0), ("lock stream", frame)
+    assert model.starts == _lead_oracle(trace), ("lock stream", model.starts)
+    placements = _start_placements(trace)
     for frame, (first_low, _) in zip(frames, LOCK_STREAM_FRAMES):
-        placed = _placed_first_tick(ticks, frame)
-        if frame.edge_cycle == first_low + 1:
-            assert placed == bisect_right(ticks, first_low), ("lock stream", frame)
-        assert frame.stop_tick_cycle == ticks[placed + 8 * 9 + 6], ("lock stream", frame)
+        place = placements[frame.start_cycle]
+        assert place["placed"] == bisect_right(ticks, first_low), ("lock stream", frame, place)
+        lead = place["est"] - FILTER_DELAY
+        assert frame.stop_tick_cycle == ticks[_sample_tick_index(
+            ticks, frame.start_cycle, lead, 9)], ("lock stream", frame)
     assert frames[1].stop_tick_cycle == LOCK_STREAM_STOP_TICKS[-1]
     return [(f.data, f.parity_err, f.framing_err, f.brk, f.ts) for f in frames]
 
@@ -2434,25 +2633,22 @@ def _back_to_back_check(count_fast=100):
     before its start edge that loads the edge register (_start_edges, spec
     4.4): the pulse's edge for a frame behind a low pulse on the last stop
     bit with no passing high run between them, its own start edge
-    otherwise. At 8x its first stop sample tick, stop strobe and completion
-    are where the spec's tables put them for that edge (spec 4.3,
-    _placed_first_tick): on its own edge, for its first low tick sample; on
-    the pulse's edge, zero to three ticks earlier. Every frame as sent,
-    except that at 8x a frame with a pulse right behind a frame whose pulse
-    lies on its last stop bit, sampled for the pulse's edge, may not be:
-    such frames are counted (not_as_sent, of pulse_behind_stop_pulse_os8),
-    and nothing else may differ. Must
-    exercise every shape at both rates at 8x, a second pulse in a frame
-    behind a stop pulse on its data and its stop bits, frames on the
-    pulse's edge at both rates at 8x and at 16x, and the leads 0 and 2
-    behind a pulse. Returns the counts."""
+    otherwise. At 8x the lead of every start is that of spec 4.3's
+    placement table (_lead_oracle), and every frame is placed for its own
+    first low tick sample: a pulse on the last stop bit of these streams
+    ends on S or before it, with the line high on the tick after S, so the
+    samples of the frame behind follow the next edge, its own. Its first
+    stop sample tick, stop strobe and completion are where the sampling
+    table puts them for that lead. Every frame as sent (target 3), a frame
+    with a pulse of its own right behind a frame whose pulse lies on its
+    last stop bit too. Must exercise every shape at both rates at 8x, a
+    second pulse in a frame behind a stop pulse on its data and its stop
+    bits, frames on the pulse's edge at both rates at 8x and at 16x, and
+    the leads -1 and 0 behind a pulse. Returns the counts."""
     import random
     from collections import Counter
     cover = Counter()
-    lock_frames = _lock_stream_check()
-    cover["lock_stream_frames"] = len(lock_frames)
-    cover["lock_stream_not_as_sent"] = sum(
-        got[:4] != (data, 0, 0, 0) for got, (_, data) in zip(lock_frames, LOCK_STREAM_FRAMES))
+    cover["lock_stream_frames"] = len(_lock_stream_check())
     runs = {"p54.254": [
         dict(oversample=8, two_stop=0, data_bits=8, parity=0, shape_list=[
             "last_stop_on_tick", "last_stop_on_tick", "data", "last_stop_on_tick",
@@ -2478,17 +2674,17 @@ def _back_to_back_check(count_fast=100):
             stop1 = 1 + cfg.data_bits + (cfg.parity != PAR_NONE)
             last_stop = stop1 + cfg.two_stop
             lead_of = dict(model.starts)
+            if oversample == 8:
+                assert model.starts == _lead_oracle(trace), (label, model.starts)
+                placements = _start_placements(trace)
             loads = _start_edges([(c + 1, level) for c, level in transitions], ticks)
             for item, frame in zip(plan, frames):
                 cover[f"{item['shape']}_os{oversample}_{rate}"] += 1
                 behind = item["behind_pulse"]
                 got = (frame.data, frame.parity_err, frame.framing_err, frame.brk)
+                assert got == item["want"], (label, item, frame)
                 if behind and item["pulse"] is not None:
                     cover[f"pulse_behind_stop_pulse_os{oversample}"] += 1
-                if got != item["want"]:
-                    assert oversample == 8 and behind and item["pulse"] is not None, (
-                        label, item, frame)
-                    cover["not_as_sent"] += 1
                 edge_cycle = max(c for c in loads if c <= item["start_edge"])
                 own_edge = edge_cycle == item["start_edge"]
                 assert own_edge or behind, (label, item, frame)
@@ -2497,17 +2693,14 @@ def _back_to_back_check(count_fast=100):
                 if not own_edge:
                     cover[f"edge_from_pulse_os{oversample}_{rate}"] += 1
                 if oversample == 8:
-                    first = item["first_low"]
-                    placed = _placed_first_tick(ticks, frame)
-                    if own_edge:
-                        assert placed == first, (label, item, frame)
-                    else:
-                        assert first - 3 <= placed <= first, (label, item, frame)
-                        cover[f"placed_early_{first - placed}"] += 1
-                    stop_tick = ticks[placed + 8 * stop1 + 6]
+                    place = placements[frame.start_cycle]
+                    assert place["placed"] == item["first_low"], (label, item, frame, place)
+                    lead = place["est"] - FILTER_DELAY
+                    stop_tick = ticks[_sample_tick_index(ticks, frame.start_cycle, lead, stop1)]
                     assert frame.stop_tick_cycle == stop_tick, (label, item, frame)
                     assert frame.strobe_cycle == stop_tick + 1, (label, item, frame)
-                    done = stop_tick if frame.brk else ticks[placed + 8 * last_stop + 6]
+                    done = stop_tick if frame.brk else ticks[_sample_tick_index(
+                        ticks, frame.start_cycle, lead, last_stop)]
                     assert frame.done_cycle == done + 1, (label, item, frame)
                     if behind:
                         lead = lead_of[frame.start_cycle]
@@ -2521,10 +2714,437 @@ def _back_to_back_check(count_fast=100):
         f"second_pulse_on_{where}_{rate}" for where in ("stop", "data")
         for rate in ("p54.254", "p3.3")] + [
         "edge_from_pulse_os8_p54.254", "edge_from_pulse_os8_p3.3", "edge_from_pulse_os16_p3.3",
-        "behind_lead_0", "behind_lead_2"]
+        "behind_lead_minus1", "behind_lead_0"]
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"back-to-back cases not exercised: {missing} ({dict(cover)})"
     return dict(cover)
+
+
+# Tick periods of the next-edge streams, all at ACC_W 32: two clocks (the
+# shortest for which spec 4.3's margins are stated) and 3.3 clocks, with
+# every clock phase of every pulse, and 115,200 baud (54.254 clocks), with
+# the phases at the ends and the middle of each tick interval.
+NEXT_EDGE_RATES = {"p2": 1 << 31, "p3.3": STOP_PULSE_RATES["p3.3"],
+                   "p54.254": STOP_PULSE_RATES["p54.254"]}
+# Cases drawn at 115,200 baud per group (a frame is 4,340 clocks there).
+NEXT_EDGE_SLOW_CASES = 14
+# What the frame right behind a low stop-bit pulse carries: nothing, a low
+# pulse in a high bit (data, parity or its stop bit), a high pulse in a low
+# data or parity bit, or a high pulse early in its start bit.
+OWN_PULSES = ("none", "low_in_high_bit", "high_in_low_bit", "high_in_start")
+# The groups of cases: a low pulse in a stop bit with the next frame right
+# behind, a high pulse early in the start bit of a frame on a clean line,
+# and a low pulse on an idle line just before a start edge.
+NEXT_EDGE_GROUPS = ("stop_pulse", "start_pulse", "idle_pulse")
+# Cases per stream: each stream is one comparison of the two models.
+NEXT_EDGE_CASES_PER_STREAM = 12
+
+
+def _pulse_at(ticks, first, count, fall_back, rise_on, longest):
+    """A pulse of sync on exactly the ``count`` tick samples from index
+    ``first`` on (count 0: on none, between ticks first-1 and first): it
+    begins ``fall_back`` clocks before the clock of tick ``first`` and ends
+    ``rise_on`` clocks after the clock of its last tick sample (count 0:
+    after its beginning). Returns (begin, end), the first cycle of the
+    pulse's level and the first after it, or None where those offsets
+    would take in a tick sample more or one less, or give more than
+    ``longest`` clock samples (ceil(2P): a pulse under two ticks, spec 4.2)."""
+    begin = ticks[first] - fall_back
+    if begin <= ticks[first - 1]:
+        return None
+    if count:
+        last = first + count - 1
+        end = ticks[last] + rise_on
+        if end > ticks[last + 1]:
+            return None
+    else:
+        end = begin + rise_on
+        if fall_back < 1 or end > ticks[first]:
+            return None
+    return (begin, end) if 0 < end - begin <= longest else None
+
+
+def _next_edge_offsets(period):
+    """Clock offsets of a pulse's beginning before a tick, of its end after
+    one, and of a bit edge before its first tick sample: every one up to a
+    tick interval at short tick periods, else those at the ends and the
+    middle of it."""
+    gap = -(-(1 << STOP_PULSE_ACC_W) // round((1 << STOP_PULSE_ACC_W) / period))
+    if period < 8:
+        return range(gap + 1), range(1, gap + 2), range(gap)
+    middle = gap // 2
+    return (0, 1, middle, gap - 1), (1, 2, middle, gap), (0, 1, gap - 1)
+
+
+def _sample_tick_index(ticks, start_cycle, lead, position):
+    """Index in ``ticks`` of the 8x sample tick of bit ``position`` (0 the
+    start bit) of a frame started in HUNT->START cycle ``start_cycle`` with
+    ``lead``, by spec 4.3's sampling table: tick 4 + 8 * position - lead,
+    tick 1 the first tick after that cycle."""
+    return bisect_right(ticks, start_cycle) + 3 + 8 * position - lead
+
+
+class _NextEdgeStream:
+    """One stream of the next-edge check: 8N1 or 8E1 frames on the tick
+    grid of a rate of NEXT_EDGE_RATES, their bit edges ``lag`` clocks before
+    their first tick samples, with pulses under two ticks (_pulse_at). Cases
+    are placed one after the other behind two idle bits; ``levels`` holds
+    sync, ``plan`` one dict per frame."""
+
+    def __init__(self, rng, rate, parity, cases):
+        from model.ot_types import ChCfg
+        self.rng = rng
+        self.rate = rate
+        self.period = (1 << STOP_PULSE_ACC_W) / NEXT_EDGE_RATES[rate]
+        self.longest = -(-2 * (1 << STOP_PULSE_ACC_W) // NEXT_EDGE_RATES[rate])
+        self.cfg = ChCfg(enable=1, data_bits=8, parity=parity, trig_framing_en=1,
+                         trig_break_en=1, baud_inc=NEXT_EDGE_RATES[rate])
+        self.adopt = rng.randint(0, 5)
+        self.stop1 = 9 + (parity != PAR_NONE)
+        # room for every case, two frames and two idle bits each, and retries
+        horizon = (cases + 2) * (2 * self.stop1 + 6) * 8 + 64
+        self.ticks = tick_cycles([(self.adopt + 1, self.cfg.baud_inc)],
+                                 int(horizon * self.period) + self.adopt + 8,
+                                 STOP_PULSE_ACC_W)
+        self.levels, self.plan = [], []
+        self.pos, self.cases = 3 * 8, 0
+
+    def bits_of(self, data):
+        bits = [0] + [(data >> k) & 1 for k in range(8)]
+        if self.cfg.parity != PAR_NONE:
+            bits.append((bin(data).count("1") + (self.cfg.parity == PAR_ODD)) % 2)
+        return bits + [1]
+
+    def edge(self, index, lag):
+        return max(self.ticks[index] - lag, self.ticks[index - 1] + 1)
+
+    def own_pulse(self, kind, first_low, lag, bits):
+        """A pulse of ``kind`` (OWN_PULSES) in the frame whose first low tick
+        sample is ``first_low``, at a random place and phase: inside one bit
+        of the other level, its tick samples among that bit's samples 1..7
+        (the bit's level on sample 0, and on a clock before the next bit's
+        edge); for a start-bit pulse among samples 0..3 with the line low on
+        a clock before it. Returns (position, covered sample indices, begin,
+        end) or None where no draw fits."""
+        fall_backs, rise_ons, _ = _next_edge_offsets(self.period)
+        if kind == "high_in_start":
+            places = [0]
+        elif kind == "low_in_high_bit":
+            places = [m for m in range(1, len(bits)) if bits[m] == 1]
+        else:
+            places = [m for m in range(1, self.stop1) if bits[m] == 0]
+        for _ in range(60):
+            position = self.rng.choice(places)
+            count = self.rng.randint(0, 3)
+            if kind == "high_in_start":
+                first = self.rng.randint(0, 3)
+            else:
+                first = self.rng.randint(1, 8 - max(count, 1))
+            base = first_low + 8 * position
+            pulse = _pulse_at(self.ticks, base + first, count, self.rng.choice(fall_backs),
+                              self.rng.choice(rise_ons), self.longest)
+            if pulse is None:
+                continue
+            begin, end = pulse
+            if begin <= self.edge(base, lag) or end >= self.edge(base + 8, lag):
+                continue
+            return position, list(range(first, first + count)), begin, end
+        return None
+
+    def put_frame(self, first_low, lag, data, pulses, **facts):
+        """One frame from tick ``first_low`` with its pulses [(level,
+        begin, end)]; its plan dict takes ``facts``."""
+        bits = self.bits_of(data)
+        for position, level in enumerate(bits):
+            self.levels.append((self.edge(first_low + 8 * position, lag), level))
+        for level, begin, end in pulses:
+            self.levels += [(begin, level), (end, 1 - level)]
+        self.plan.append(dict(first_low=first_low, lag=lag, data=data, bits=bits,
+                              start_edge=self.edge(first_low, lag), **facts))
+
+    def data_byte(self):
+        """A byte with both levels among its data bits."""
+        return self.rng.randint(1, 0xFE)
+
+    def stop_pulse_case(self, spec, kind):
+        """A frame whose stop bit carries a low pulse on ``count`` tick
+        samples that end ``high`` tick samples before the next frame's first
+        low one (spec: count, high, the pulse's fall and rise offsets, the
+        next frame's lag), the next frame right behind with a pulse of
+        ``kind`` of its own; only where the edge lock keeps the high run
+        from the pulse to that frame's start edge (spec 4.4), so that the
+        pulse's edge is its start edge. Tried behind up to eight more idle
+        ticks; returns whether it was placed."""
+        count, high, fall_back, rise_on, lag = spec
+        for idle in range(8):
+            first_low = self.pos + 16 + idle
+            lag_first = self.rng.choice(_next_edge_offsets(self.period)[2])
+            data = self.data_byte()
+            while self.bits_of(data)[self.stop1 - 1] == 0:
+                data = self.data_byte()
+            behind = first_low + 8 * (self.stop1 + 1)
+            first = behind - high - count if count else behind - high
+            pulse = _pulse_at(self.ticks, first, count, fall_back, rise_on, self.longest)
+            start_edge = self.ticks[behind] - lag
+            if pulse is None or start_edge <= self.ticks[behind - 1] or pulse[1] >= start_edge:
+                continue
+            if _high_run_passes(self.ticks, pulse[1], start_edge):
+                continue
+            data_behind = self.data_byte()
+            own = None if kind == "none" else self.own_pulse(
+                kind, behind, lag, self.bits_of(data_behind))
+            self.put_frame(first_low, lag_first, data, [(0, *pulse)], group="stop_pulse",
+                           spec=spec, kind="first", own=None)
+            pulses = []
+            if own is not None:
+                position, covered, begin, end = own
+                pulses.append((1 - self.bits_of(data_behind)[position], begin, end))
+            self.put_frame(behind, lag, data_behind, pulses, group="stop_pulse", spec=spec,
+                           kind=kind if own is not None else "none", own=own,
+                           pulse_fall=pulse[0])
+            self.pos = behind + 8 * (self.stop1 + 1)
+            self.cases += 1
+            return True
+        return False
+
+    def start_pulse_case(self, spec):
+        """A frame on a clean line whose start bit holds a high pulse on
+        ``count`` tick samples from its sample ``first`` on (spec: count,
+        first, the pulse's beginning and end offsets, the frame's lag), with
+        the line low on a clock before the pulse. Tried behind up to eight
+        more idle ticks; returns whether it was placed."""
+        count, first, fall_back, rise_on, lag = spec
+        for idle in range(8):
+            first_low = self.pos + 16 + idle
+            start_edge = self.ticks[first_low] - lag
+            pulse = _pulse_at(self.ticks, first_low + first, count, fall_back, rise_on,
+                              self.longest)
+            if start_edge <= self.ticks[first_low - 1] or pulse is None \
+                    or pulse[0] <= start_edge:
+                continue
+            self.put_frame(first_low, lag, self.data_byte(), [(1, *pulse)],
+                           group="start_pulse", spec=spec, kind="high_in_start",
+                           own=(0, list(range(first, first + count)), *pulse))
+            self.pos = first_low + 8 * (self.stop1 + 1)
+            self.cases += 1
+            return True
+        return False
+
+    def idle_pulse_case(self, spec):
+        """A frame two idle bits or more after the last one, with a low
+        pulse on the idle line on ``count`` tick samples that end ``high``
+        tick samples before the frame's first low one (spec: count, high,
+        the pulse's fall and rise offsets, the frame's lag). The pulse's
+        edge is the frame's start edge where the edge lock keeps the high
+        run after it (``kept``), else the frame's own. Tried behind up to
+        eight more idle ticks; returns whether it was placed."""
+        count, high, fall_back, rise_on, lag = spec
+        for idle in range(8):
+            first_low = self.pos + 16 + idle
+            first = first_low - high - count if count else first_low - high
+            pulse = _pulse_at(self.ticks, first, count, fall_back, rise_on, self.longest)
+            start_edge = self.ticks[first_low] - lag
+            if pulse is None or start_edge <= self.ticks[first_low - 1] or pulse[1] >= start_edge:
+                continue
+            kept = not _high_run_passes(self.ticks, pulse[1], start_edge)
+            self.put_frame(first_low, lag, self.data_byte(), [(0, *pulse)], group="idle_pulse",
+                           spec=spec, kind="idle_pulse", own=None, pulse_fall=pulse[0],
+                           kept=kept)
+            self.pos = first_low + 8 * (self.stop1 + 1)
+            self.cases += 1
+            return True
+        return False
+
+    def stimulus(self):
+        """(pending copies, rx_i transitions, end cycle)."""
+        levels = normalize(self.levels)
+        end = self.ticks[self.pos + 24]
+        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
+
+
+def _next_edge_specs(rng, rate):
+    """The cases of the next-edge check at ``rate``: {group: specs} as
+    _NextEdgeStream takes them, every combination of the offsets of
+    _next_edge_offsets at short tick periods, a draw of them at 115,200
+    baud with these first: a stop pulse on the three tick samples that end
+    at the first stop sample tick (spec 4.3's clean timing: sample 6 of the
+    stop bit) and one on the three that end on the tick after it (S - 1 to
+    S + 1), a start-bit pulse on the fourth and fifth low tick samples from
+    the clock after the third, with the start edge on a tick's clock (the
+    flip five ticks late), and an idle-line pulse on three tick samples
+    right before the start edge."""
+    period = (1 << STOP_PULSE_ACC_W) / NEXT_EDGE_RATES[rate]
+    fall_backs, rise_ons, lags = _next_edge_offsets(period)
+    stop = [(count, high, back, on, lag) for count in range(4) for high in range(4)
+            for back in fall_backs for on in rise_ons for lag in lags]
+    start = [(count, first, back, on, lag) for count in range(4) for first in range(4)
+             for back in fall_backs for on in rise_ons for lag in lags]
+    idle = list(stop)
+    if period >= 8:
+        draw = 4 * NEXT_EDGE_SLOW_CASES
+        stop = [(3, 1, 0, 1, lags[1]), (3, 0, 0, 1, lags[1])] + rng.sample(stop, draw)
+        start = [(2, 3, fall_backs[-1], 1, 0)] + rng.sample(start, draw)
+        idle = [(3, 0, 0, 1, lags[1])] + rng.sample(idle, draw)
+    return {"stop_pulse": stop, "start_pulse": start, "idle_pulse": idle}
+
+
+def _next_edge_check():
+    """Next-edge streams (_NextEdgeStream) at every rate of NEXT_EDGE_RATES,
+    8N1 and 8E1: a frame whose stop bit holds a low pulse under two ticks
+    that the edge lock keeps (every count of tick samples, ending before S,
+    on S or on the tick after S, with every high run the lock keeps after
+    it, at every phase of the offsets), the next frame right behind with no
+    pulse, a low pulse in a high bit, a high pulse in a low bit, or a high
+    pulse early in its start bit (one clock up to ceil(2P)); frames on a
+    clean line with a high pulse early in the start bit, at every count,
+    place and phase; and frames with a low pulse on the idle line just
+    before their start edge. The event model against the per-clock
+    simulation, the lead of every start against spec 4.3's placement table
+    (_lead_oracle), no false start, every frame as sent (target 3). Every
+    frame's timestamp is the last load of the edge register at or before
+    its start edge (_start_edges, spec 4.4), its samples where the sampling
+    table puts them for its lead, and its placement within spec 4.3's
+    margins from its own first low tick sample (the offsets above). Must
+    exercise every count 0..3 of the stop pulse's tick samples with every
+    high run of 0..3 tick samples after it that the lock keeps at both short
+    tick periods (at two clocks three tick samples span five clocks, over
+    ceil(2P), and no tick interval holds a pulse and a high clock), every
+    kind of pulse behind it at every rate, each row of the placement table
+    behind it (the start edge before S with the line high on S or the tick
+    after it, before S otherwise, on S, on the tick after S), starts whose
+    samples follow the next edge (base below age) with the start edge
+    before S and with it on S or the tick after it, est 5 after a start-bit
+    pulse, the leads -2..0 behind a stop pulse, every placement the margins
+    allow, and idle-line pulses whose edge the frame takes and ones whose
+    high run frees the lock. Returns the counts."""
+    import random
+    from collections import Counter
+    cover = Counter()
+    for rate in NEXT_EDGE_RATES:
+        rng = random.Random(f"rx-model-self-check-next-edge-{rate}")
+        specs = _next_edge_specs(rng, rate)
+        slow = (1 << STOP_PULSE_ACC_W) / NEXT_EDGE_RATES[rate] >= 8
+        jobs = [(group, spec) for group in NEXT_EDGE_GROUPS for spec in specs[group]]
+        placed_cases = Counter()
+        stream, index, stream_count = None, 0, 0
+        while index < len(jobs) or stream is not None:
+            if stream is None:
+                stream = _NextEdgeStream(rng, rate, (PAR_NONE, 1)[stream_count % 2],
+                                         NEXT_EDGE_CASES_PER_STREAM)
+                stream_count += 1
+            if index < len(jobs) and stream.cases < NEXT_EDGE_CASES_PER_STREAM:
+                group, spec = jobs[index]
+                index += 1
+                if slow and placed_cases[group] >= NEXT_EDGE_SLOW_CASES:
+                    continue
+                if group == "stop_pulse":
+                    kind = OWN_PULSES[placed_cases[group] % len(OWN_PULSES)]
+                    placed_cases[group] += stream.stop_pulse_case(spec, kind)
+                elif group == "start_pulse":
+                    placed_cases[group] += stream.start_pulse_case(spec)
+                else:
+                    placed_cases[group] += stream.idle_pulse_case(spec)
+                continue
+            if stream.plan:
+                _next_edge_stream_check(stream, f"next edge {rate} {stream_count}", cover)
+            stream = None
+    # At two clocks a tick interval holds no pulse and high clock between
+    # two ticks, and three tick samples span five clocks, over ceil(2P).
+    wanted = [f"stop_c{count}_h{high}_{rate}" for rate in ("p2", "p3.3")
+              for count in range(4) for high in range(4)
+              if rate == "p3.3" and (count, high) != (3, 3)
+              or rate == "p2" and count < 3 and (count, high) != (0, 0)] + [
+        f"behind_{kind}_{rate}" for kind in OWN_PULSES for rate in NEXT_EDGE_RATES] + [
+        f"{group}_{rate}" for group in ("start_pulse", "idle_pulse")
+        for rate in NEXT_EDGE_RATES] + [
+        f"behind_row_{row}" for row in ("before_s_high", "before_s", "on_s", "after_s")] + [
+        f"behind_placed_{name}" for name in ("minus1", "0", "1", "2")] + [
+        f"start_pulse_placed_{offset}" for offset in START_PULSE_OFFSETS] + [
+        "behind_lead_minus2", "behind_lead_minus1", "behind_lead_0",
+        "next_edge_before_s", "next_edge_near_s", "est_5_after_start_pulse",
+        "idle_pulse_kept", "idle_pulse_freed"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"next-edge cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+def _next_edge_stream_check(stream, label, cover):
+    """The checks of _next_edge_check on one stream; counts into ``cover``."""
+    pend, transitions, end = stream.stimulus()
+    ticks, stop1 = stream.ticks, stream.stop1
+    model = RxModel(8, STOP_PULSE_ACC_W)
+    for item in pend:
+        model.set_cfg(*item)
+    ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
+    trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+    assert model.starts == _lead_oracle(trace), (label, model.starts, _lead_oracle(trace))
+    placements = _start_placements(trace)
+    assert not model.false_starts, (label, model.false_starts)
+    assert len(frames) == len(stream.plan), (label, stream.plan, frames)
+    loads = _start_edges([(c + 1, level) for c, level in transitions], ticks)
+    for item, frame in zip(stream.plan, frames):
+        where = (label, item, frame)
+        first = item["first_low"]
+        assert (frame.data, frame.parity_err, frame.framing_err, frame.brk) == (
+            item["data"], 0, 0, 0), where
+        edge_cycle = max(c for c in loads if c <= item["start_edge"])
+        assert frame.edge_cycle == edge_cycle and frame.ts == ts_of(edge_cycle), where
+        place = placements[frame.start_cycle]
+        lead = place["est"] - FILTER_DELAY
+        assert frame.stop_tick_cycle == ticks[_sample_tick_index(
+            ticks, frame.start_cycle, lead, stop1)], where
+        offset = place["placed"] - first
+        name = f"{offset}".replace("-", "minus")
+        # cp_rx_next_edge: samples that follow the next edge (base below
+        # age), with the start edge before S or on S or the tick after it;
+        # and est 5
+        follows_next = place["Y"] > place["A"]
+        cover["est_5"] += place["est"] == EST_MAX
+        if item["kind"] == "first":
+            assert edge_cycle == item["start_edge"] and offset == 0, where
+        elif item["group"] == "stop_pulse":
+            count, high = item["spec"][:2]
+            assert edge_cycle == item["pulse_fall"], where
+            on_s = count == 3 and high == 0
+            if on_s:
+                allowed = BEHIND_PULSE_ON_S_OFFSETS
+            elif item["kind"] == "high_in_start" and item["own"][1] == [0, 1, 2]:
+                allowed = START_PULSE_ON_FIRST_SAMPLES_OFFSETS
+                cover["start_pulse_on_first_samples"] += 1
+            elif item["kind"] == "high_in_start":
+                allowed = BEHIND_START_PULSE_OFFSETS
+            else:
+                allowed = BEHIND_STOP_PULSE_OFFSETS
+            assert offset in allowed, where
+            # the frame behind is right behind the previous one, whose last
+            # stop sample tick S is two ticks before its first low sample
+            stop_tick = first - 2
+            where_a = place["A"] - stop_tick
+            row = {"before_s_high": "before_s_high", "later": "later"}.get(
+                place["row"], "before_s" if where_a < 0 else "on_s" if where_a == 0 else "after_s")
+            cover[f"stop_c{count}_h{high}_{stream.rate}"] += 1
+            cover[f"behind_{item['kind']}_{stream.rate}"] += 1
+            cover[f"behind_lead_{lead}".replace("-", "minus")] += 1
+            cover[f"behind_placed_{name}"] += 1
+            cover[f"behind_row_{row}"] += 1
+            cover["next_edge_before_s"] += follows_next and where_a < 0
+            cover["next_edge_near_s"] += follows_next and where_a >= 0
+        elif item["group"] == "start_pulse":
+            on_first = item["own"][1] == [0, 1, 2]
+            cover["start_pulse_on_first_samples"] += on_first
+            assert edge_cycle == item["start_edge"] and offset in (
+                START_PULSE_ON_FIRST_SAMPLES_OFFSETS if on_first else START_PULSE_OFFSETS), where
+            cover[f"start_pulse_{stream.rate}"] += 1
+            cover[f"start_pulse_placed_{name}"] += 1
+            cover["est_5_after_start_pulse"] += place["est"] == EST_MAX
+        else:
+            assert edge_cycle == (item["pulse_fall"] if item["kept"] else item["start_edge"]), \
+                where
+            assert offset in IDLE_PULSE_OFFSETS, where
+            cover[f"idle_pulse_{stream.rate}"] += 1
+            cover[f"idle_pulse_placed_{name}"] += 1
+            cover["idle_pulse_kept" if item["kept"] else "idle_pulse_freed"] += 1
+        cover["frames"] += 1
 
 
 def _self_check(count=300, resync_count=200, start_edge_count=60):
@@ -2534,7 +3154,11 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     tick samples after a false start), then on streams with falling edges
     while the channel is disabled and a start edge soon after the enable,
     then on streams with pulses on the stop samples, then on streams with
-    one pulse per frame and the next frame right behind; the second set must
+    one pulse per frame and the next frame right behind, then on streams
+    with a low pulse at the end of a stop bit that the edge lock keeps and
+    the next frame right behind, with high pulses early in a start bit and
+    with low pulses on an idle line just before a start edge
+    (_next_edge_check); the second set must
     exercise every LINE_WAIT path but the completion on a low filtered line,
     which the stop-pulse streams place, the third every release case of
     the lock, the fourth every disabled kind."""
@@ -2620,6 +3244,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     _self_check.disabled_edge_cover = _disabled_edge_check()
     _self_check.stop_pulse_cover = _stop_pulse_check()
     _self_check.back_to_back_cover = _back_to_back_check()
+    _self_check.next_edge_cover = _next_edge_check()
     _clear_check()
     _self_check.clear_cover = _clear_check.cover
     _self_check.start_estimate_cover = _start_estimate_check()
@@ -2663,10 +3288,6 @@ if __name__ == "__main__":
           f"{_self_check.start_edge_cover}, the ts_clear streams: {_self_check.clear_cover}, "
           f"the start-estimate streams: {_self_check.start_estimate_cover}, the "
           f"disabled-edge streams: {_self_check.disabled_edge_cover}, the stop-pulse "
-          f"streams: {_self_check.stop_pulse_cover}, and the back-to-back pulse streams: "
-          f"{_self_check.back_to_back_cover}")
-    back_to_back = _self_check.back_to_back_cover
-    print(f"8x frames with a pulse right behind a pulse on the last stop bit, not received "
-          f"as sent: {back_to_back.get('not_as_sent', 0)} of "
-          f"{back_to_back.get('pulse_behind_stop_pulse_os8', 0)} in the back-to-back streams, "
-          f"{back_to_back['lock_stream_not_as_sent']} of 1 in the lock stream")
+          f"streams: {_self_check.stop_pulse_cover}, the back-to-back pulse streams: "
+          f"{_self_check.back_to_back_cover}, and the next-edge streams: "
+          f"{_self_check.next_edge_cover}")
