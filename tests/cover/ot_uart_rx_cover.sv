@@ -64,6 +64,8 @@ module ot_uart_rx_cover
   // START counts up to HALF-1 from a start at a lead of 0 or more; from
   // OVERSAMPLE + lead, at or above HALF, after a negative 8x lead.
   localparam logic [$clog2(OVERSAMPLE)-1:0] TcntHalf = ($clog2(OVERSAMPLE))'(Half);
+  // The largest 8x start estimate: a lead of 3, START from HALF-1.
+  localparam logic [$clog2(OVERSAMPLE)-1:0] EstMax = ($clog2(OVERSAMPLE))'(5);
 
   // A start edge latched while the receiver was in START, whose START then
   // ended as a false start: the next start takes that edge's timestamp.
@@ -102,6 +104,9 @@ module ot_uart_rx_cover
   logic              early_edge_q;
   // The last cycle was a HUNT->START cycle.
   logic              started_q;
+  // The edge register loaded in a stop bit (a low pulse at its end, with the
+  // next frame right behind).
+  logic              edge_in_stop_q;
 
   assign rise = sync_i && !sync_prev_q;
   assign fall = !sync_i && sync_prev_q;
@@ -120,6 +125,7 @@ module ot_uart_rx_cover
       early_release_q    <= 1'b0;
       early_edge_q       <= 1'b0;
       started_q          <= 1'b0;
+      edge_in_stop_q     <= 1'b0;
       fall_on_tick_q     <= 1'b0;
       low_ticks_q        <= '0;
       tick_prev_q        <= 1'b0;
@@ -137,6 +143,9 @@ module ot_uart_rx_cover
       end
       tick_prev_q <= tick_i;
       started_q   <= start_detect;
+      if (edge_load) begin
+        edge_in_stop_q <= in_stop1 || in_stop2;
+      end
       if (fall) begin
         fall_on_tick_q <= tick_i;
         low_ticks_q    <= RunW'(tick_i);
@@ -341,12 +350,41 @@ module ot_uart_rx_cover
   // start one cycle after the tick.
   cp_rx_late_false_start :
   cover property (@(posedge clk_i) disable iff (!rst_ni) late_false_start);
-  // At 8x a frame started with its raw start edge 0 or 1 tick old (the
-  // first start edge after an enable, the filter's count short of
-  // saturation): a negative lead, tcnt loaded at OVERSAMPLE + lead.
-  cp_rx_negative_lead :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) started_q && in_start
-                  && tcnt_q >= TcntHalf);
+  // At 8x a frame started with its start estimate at 0 or 1 tick (the
+  // filter's count short of saturation at the edge): a negative lead, tcnt
+  // loaded at OVERSAMPLE + lead. Its edge taken outside a stop bit (the
+  // first start edge after an enable), and in one (a frame right behind a
+  // low pulse at the end of a stop bit).
+  if (1) begin : g_negative_lead_edge
+    cp_rx_negative_lead :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) started_q && in_start
+                    && tcnt_q >= TcntHalf && !edge_in_stop_q);
+  end
+  if (1) begin : g_negative_lead_stop_pulse
+    cp_rx_negative_lead :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) started_q && in_start
+                    && tcnt_q >= TcntHalf && edge_in_stop_q);
+  end
+  // At 8x a start whose samples follow the next edge (base below age): with
+  // the start edge before the last stop sample tick S (a low pulse in the
+  // stop bit), and with it on S or the tick after it; and a start with est
+  // 5 (lead 3, a high pulse that delays the flip five ticks). The estimate
+  // lives in the receiver's 8x vote block.
+  if (OVERSAMPLE == 8) begin : g_next_edge_before_stop
+    cp_rx_next_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
+                    && g_vote.edge_in_frame_q && g_vote.base_age < g_vote.age_q);
+  end
+  if (OVERSAMPLE == 8) begin : g_next_edge_at_stop
+    cp_rx_next_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
+                    && g_vote.edge_at_stop_q && g_vote.base_age < g_vote.age_q);
+  end
+  if (OVERSAMPLE == 8) begin : g_next_edge_est_max
+    cp_rx_next_edge :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
+                    && g_vote.est_age == EstMax);
+  end
   if (1) begin : g_in_frame
     cp_reset_in_operation :
     cover property (@(negedge rst_ni) $time > 0 && in_frame);

@@ -17,14 +17,15 @@ BUILD = {
 import ast
 import os
 import random
+from bisect import bisect_left
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
-from model.rx_model import (BREAK_WAIT, HUNT, IDLE_STATES, LINE_WAIT, START, STOP1, STOP2,
-                            FrameRegister, Levels, PhaseAccumulator, UartRxModel,
+from model.rx_model import (BREAK_WAIT, DATA, HUNT, IDLE_STATES, LINE_WAIT, PARITY, START, STOP1,
+                            STOP2, FrameRegister, Levels, PhaseAccumulator, UartRxModel,
                             glitch_filter_run, inflight_cycles, ts_clear_window)
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
@@ -1705,17 +1706,21 @@ def pulsed_frame(stim, data, pulses):
 def back_to_back_stimulus(rng, acc_w, baud_inc, randoms):
     """BACK_TO_BACK_FRAMES and ``randoms`` random bytes under the
     rules above, each frame behind the previous one with the fewest idle
-    ticks that put every pulse of it under two tick periods. Returns the
-    stimulus and, per frame behind a stop pulse, (data, its second pulse,
-    idle ticks, tick samples of the high run from the stop pulse's rise to
-    the frame's start edge)."""
+    ticks that put every pulse of it under two tick periods. A frame behind
+    a stop pulse whose high run to its start edge the edge lock keeps has
+    the pulse's edge as its start edge (spec 4.4) and no plan for
+    check_stop_decisions. Returns the stimulus, per frame behind a stop
+    pulse (data, its second pulse, idle ticks, tick samples of the high run
+    from the stop pulse's rise to the frame's start edge), and per frame on
+    a pulse's edge (frame index, that edge's cycle, its first low tick
+    sample)."""
     period = (1 << acc_w) / baud_inc
     stim = GridStimulus(rng, acc_w, baud_inc)
     stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
     stim.idle(2 * OS)
     frames = BACK_TO_BACK_FRAMES + [(rng.getrandbits(8), "random")
                                     for _ in range(randoms)]
-    behind, stop_rise = [], None
+    behind, kept, stop_rise, stop_fall = [], [], None, None
     for data, second in frames:
         assert (second is not None) == (stop_rise is not None) or second == "random"
         if stop_rise is None:
@@ -1751,43 +1756,58 @@ def back_to_back_stimulus(rng, acc_w, baud_inc, randoms):
         if stop_rise is not None:
             high = sum(1 for t in stim.ticks if stop_rise <= t < start_edge)
             behind.append((data, choice, idle, high))
+            if lock_kept(stim, stop_rise, start_edge):
+                kept.append((len(stim.intended) - 1, stop_fall, stim.plans[-1][0]))
+                stim.start_edges[-1] = stop_fall
+                stim.plans[-1] = None
         stop_rise = edges[-1][1] if pulses[BACK_TO_BACK_STOP] == 0 else None
+        stop_fall = edges[-1][0]
     stim.idle(2 * OS)
-    return stim, behind
+    return stim, behind, kept
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def back_to_back_stop_pulses(dut):
-    """cp_rx_late_stop (changed) and cp_rx_negative_lead at 8x, spec 4.3 and
-    4.4, target 3: 8N1 frames 0x11, 0xFF, 0x7E, 0xA5 and random bytes back
-    to back, each with a low pulse under two ticks on the three tick samples
-    that end at its first stop sample tick, and the frame behind it with a
-    second pulse three ticks before a sample tick (in a bit of the other
-    level than the bit before it, or in the stop bit) or on a data bit's own
-    three tick samples (BACK_TO_BACK_FRAMES). Idle ticks, a quarter bit at
-    most, go ahead of a frame only where the tick grid would make a pulse
-    two periods or longer. Every frame as sent, no flags, each with the
-    timestamp of its own start edge: at 8x the stop decision on a high line
-    frees the edge register, also after a high run under three tick
-    samples; at 16x the high run after the pulse, five tick samples or
-    more, frees it by itself. At P = 3.3 and at 115,200 baud, against the
-    model in every cycle, the bytes sent, and the stop decision cycles from
-    the tick grid."""
+    """cp_rx_late_stop (changed) and cp_rx_next_edge (start edge before S)
+    at 8x, spec 4.3 and 4.4, target 3: 8N1 frames 0x11, 0xFF, 0x7E, 0xA5
+    and random bytes back to back, each with a low pulse under two ticks on
+    the three tick samples that end at its first stop sample tick, and the
+    frame behind it with a second pulse three ticks before a sample tick (in
+    a bit of the other level than the bit before it, or in the stop bit) or
+    on a data bit's own three tick samples (BACK_TO_BACK_FRAMES). Idle
+    ticks, a quarter bit at most, go ahead of a frame only where the tick
+    grid would make a pulse two periods or longer. Every frame as sent, no flags. At 16x the high
+    run after each stop pulse, five tick samples or more, frees the edge
+    lock: every frame has the timestamp of its own start edge. At 8x a high
+    run of under three tick samples keeps it: the frame behind has the stop
+    pulse's edge as its timestamp (spec 4.4); that edge lies before the
+    last stop sample tick S with the line high on the tick after S, so the
+    samples follow the next edge, the frame's own start edge on a high
+    filtered line, and are placed for its first low tick sample (spec 4.3).
+    At P = 3.3 and at 115,200 baud, against the model in every cycle, the
+    bytes sent and the timestamps, the stop decision cycles of the frames on
+    their own edge from the tick grid and, at 8x, the first stop sample tick
+    of the others where spec 4.3 places them."""
     rng = random.Random("uart-rx-back-to-back-stop-pulses")
     await start(dut)
     freed = placed = 0
     for (grid, acc_w, baud_inc), randoms in zip(STOP_GRIDS[OS], BACK_TO_BACK_RANDOM):
-        stim, behind = back_to_back_stimulus(rng, acc_w, baud_inc, randoms)
+        stim, behind, kept = back_to_back_stimulus(rng, acc_w, baud_inc, randoms)
         label = f"back-to-back stop pulses, {grid}"
         if OS == 16:
             # Spec 4.4: a high run over three tick samples and one clock more.
             assert all(high >= 4 for *_, high in behind), f"{label}: high runs {behind}"
-        # At 8x the case meant: start edges that no high run frees, only the
-        # stop decision before them.
+        # At 8x the case meant: start edges after a high run the lock keeps.
         short = sum(1 for *_, high in behind if high < 3)
-        assert OS == 16 or short >= 3, f"{label}: high runs {behind}"
+        assert OS == 16 and not kept or OS == 8 and short >= 3 and len(kept) >= short, \
+            f"{label}: high runs {behind}"
         exp, seen = await run_stop_case(dut, stim, label, f"back-to-back-{grid}")
         placed += check_stop_decisions(exp, stim, label, seen)
+        if OS == 8:
+            offsets = check_placements(exp, stim, label, [
+                (index, edge, first_low, (0,), None) for index, edge, first_low in kept])
+            dut._log.info("%s: frames on a stop pulse's edge placed (offset, est) %s", label,
+                          offsets)
         assert not any(f.parity_err or f.framing_err or f.brk for f in exp.frames), label
         dut._log.info("%s: %d frames, %d behind a stop pulse (data, second pulse, idle ticks, "
                       "high tick samples before the start edge): %s", label, len(exp.frames),
@@ -1796,4 +1816,444 @@ async def back_to_back_stop_pulses(dut):
     dut._log.info("back-to-back stop pulses: %d frames placed on the tick grid, %d start edges "
                   "after a high run under three tick samples", placed, freed)
     if OS == 8:
-        dut._log.info("cover: cp_rx_late_stop (changed), cp_rx_negative_lead")
+        dut._log.info("cover: cp_rx_late_stop (changed), cp_rx_next_edge (start edge before S)")
+
+
+# ---------------------------------------------------------- next edges at 8x
+# Pulses of the next-edge cases, per bit position: (first tick sample of
+# the bit, tick samples), the other level from the clock of the first
+# through the clock of the last; (first, tick samples, AFTER_TICK): from
+# the clock after the tick before the first instead; 0 tick samples: on the
+# one clock after the first's, sampled by no tick. Spec 4.3 places an 8x
+# frame for its start edge, or for the next edge (the first falling edge
+# after it on a high filtered line, which the edge lock keeps out of the
+# register) by where the start edge lies against the last stop sample tick
+# S of the frame before.
+AFTER_TICK = "after_tick"
+# The stop bit's sample tick at 8x is its tick sample 6 (spec 4.3's timing
+# table): a low pulse on the three tick samples that end there.
+STOP_PULSE_TO_S = (OS // 2 + 2 - 2, 3)
+
+
+def grid_frame(stim, data, pulses=None, start_at=None, placed=True):
+    """One 8N1 frame under stim.cfg with ``pulses`` {bit position: pulse as
+    above}; ``start_at``: the cycle in which sync_i falls for the start bit;
+    ``placed``: check_stop_decisions places it from its first low tick
+    sample (a clean start). Returns (the start edge's cycle, its first low
+    tick sample, [(first cycle of each pulse, first cycle after it)] in bit
+    order)."""
+    cfg = stim.cfg
+    assert cfg.data_bits == 8 and cfg.parity == PAR_NONE and not cfg.two_stop
+    bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+    first_low = stim.position
+    for position, bit in enumerate(bits):
+        stim.hold(bit, OS, start_at if position == 0 else None)
+    start_edge = [cycle for cycle, level in stim.sync if level == 0 and cycle <= stim._tick(
+        first_low)][-1]
+    spans = []
+    for position, pulse in sorted((pulses or {}).items()):
+        begin, end = pulse_span(stim, first_low + OS * position, pulse)
+        assert begin > start_edge and all(begin != c and end != c for c, _ in stim.sync)
+        stim.sync += [(begin, 1 - bits[position]), (end, bits[position])]
+        spans.append((begin, end))
+    stim.sync.sort(key=lambda item: item[0])
+    stim.start_edges.append(start_edge)
+    stim.intended.append((data, "ok"))
+    stim.plans.append(stim._plan(first_low, 1) if placed else None)
+    return start_edge, first_low, spans
+
+
+def pulse_span(stim, base, pulse):
+    """(first cycle, first cycle after) of ``pulse`` in the bit whose first
+    tick sample is ``base``."""
+    first, count = pulse[:2]
+    if not count:
+        begin = stim._tick(base + first) + 1
+        assert begin + 1 < stim._tick(base + first + 1), "no room for a one-clock pulse"
+        return begin, begin + 1
+    if pulse[2:] == (AFTER_TICK,):
+        begin = stim._tick(base + first - 1) + 1
+    else:
+        begin = stim._tick(base + first)
+    return begin, stim._tick(base + first + count - 1) + 1
+
+
+def lock_kept(stim, rise, fall):
+    """Spec 4.4: a high run of sync_i from cycle ``rise`` to ``fall`` - 1
+    keeps the edge lock unless it holds three tick samples and one clock
+    more, before the first of them or after the third."""
+    inside = [tick for tick in stim.ticks if rise <= tick < fall][:3]
+    return len(inside) < 3 or (rise == inside[0] and inside[2] == fall - 1)
+
+
+def spec_placement(stim, exp, ts_edge):
+    """Spec 4.3's placement table at 8x for the 8N1 frame whose start edge
+    (the edge register's) falls in cycle ``ts_edge``, from the inputs
+    driven and the stop sample ticks of the model's frames: H the first
+    cycle from there with line_i low in HUNT (its HUNT->START cycle), E the
+    last tick before H, A the first low tick sample at or after the start
+    edge, B the one at or after the next edge (the first fall of sync_i
+    after the start edge with line_i high) if on E or before, else A; S a
+    frame's stop sample tick. Y and Z: B and B for A before S (in DATA or
+    STOP1) with sync_i high on S or the tick after it; min(B, A + 2) and A
+    for A before S otherwise, on S or on the tick after it; A and A for A
+    later; A and B at most seven ticks before E (the 3-bit ages). Returns
+    (max(Y, min(E - 4, Z + 2)), the tick index the samples are placed for;
+    est, its distance from E)."""
+    ticks = stim.ticks
+    start = next(c for c in range(ts_edge, exp.end)
+                 if not exp.line[c] and exp.state_at(c) == HUNT)
+    last = bisect_left(ticks, start) - 1
+
+    def first_low(cycle):
+        index = bisect_left(ticks, cycle)
+        while exp.sync[ticks[index]]:
+            index += 1
+        return index
+
+    first_a = first_low(ts_edge)
+    falls = [c for c in range(ts_edge + 1, start)
+             if not exp.sync[c] and exp.sync[c - 1] and exp.line[c]]
+    first_b = first_low(falls[0]) if falls and first_low(falls[0]) <= last else first_a
+    stops = [bisect_left(ticks, f.stop_tick_cycle) for f in exp.frames]
+    if first_a in stops or first_a - 1 in stops:
+        follow, bound = min(first_b, first_a + 2), first_a
+    elif exp.state_at(ticks[first_a]) in (DATA, PARITY, STOP1, STOP2):
+        stop = max(index for index in stops if index <= last)
+        high = exp.sync[ticks[stop]] or (stop + 1 <= last and exp.sync[ticks[stop + 1]])
+        follow, bound = (first_b, first_b) if high else (min(first_b, first_a + 2), first_a)
+    else:
+        follow, bound = first_a, first_a
+    follow, bound = max(follow, last - 7), max(bound, last - 7)
+    placed = max(follow, min(last - 4, bound + 2))
+    return placed, last - placed
+
+
+def check_placements(exp, stim, label, cases):
+    """At 8x, each frame of ``cases`` [(frame index, its timestamp's edge,
+    its first low tick sample, offsets allowed, est values allowed or
+    None)] has its first stop sample tick where spec_placement puts it, at
+    an offset from its first low tick sample and an est among those
+    allowed. Returns [(offset, est)]."""
+    out = []
+    for index, ts_edge, first_low, offsets, ests in cases:
+        placed, est = spec_placement(stim, exp, ts_edge)
+        frame = exp.frames[index]
+        where = f"{label}: frame {index}"
+        assert placed - first_low in offsets and (ests is None or est in ests), \
+            f"{where}: placed {placed - first_low} ticks from its first low sample, est {est}"
+        stop_tick = stim.ticks[placed + OS * 9 + OS // 2 + 2]
+        assert frame.stop_tick_cycle == stop_tick, \
+            f"{where}: model stop tick {frame.stop_tick_cycle}, spec {stop_tick}"
+        out.append((placed - first_low, est))
+    return out
+
+
+def align_short_pulses(stim, period, frames):
+    """Idle ticks until, for ``frames`` [(frame offset in ticks from now,
+    bit position, pulse)] of pulses, every pulse on two tick samples or more
+    is under two tick periods: its clock samples less one under 2P (spec
+    4.2, "Pulses under two ticks")."""
+    for _ in range(4 * OS):
+        spans = [pulse_span(stim, stim.position + at + OS * position, pulse)
+                 for at, position, pulse in frames if pulse[1] >= 2]
+        if all(end - begin - 1 < 2 * period for begin, end in spans):
+            return
+        stim.idle(1)
+    raise AssertionError(f"no tick grid phase puts the pulses {frames} under 2P")
+
+
+def behind_stop_pulse(stim, period, stop_pulse, data, own, label, first_data=None):
+    """A frame with ``first_data`` (else a random byte with its last data
+    bit high) whose stop bit holds ``stop_pulse``, and right behind it (no
+    idle) the frame ``data`` with the pulses ``own``;
+    at 8x the edge lock keeps the high run between them, so that the stop
+    pulse's edge is the frame's start edge (spec 4.4). Returns (the frame's
+    index, its timestamp's edge, its first low tick sample)."""
+    align_short_pulses(stim, period, [(0, 9, stop_pulse)] + [
+        (10 * OS, position, pulse) for position, pulse in own.items()])
+    if first_data is None:
+        first_data = stim.rng.getrandbits(8) | 0x80
+    _, _, [(stop_fall, stop_rise)] = grid_frame(stim, first_data, {9: stop_pulse})
+    own_edge, first_low, _ = grid_frame(stim, data, own, placed=False)
+    if lock_kept(stim, stop_rise, own_edge):
+        stim.start_edges[-1] = stop_fall
+    else:
+        assert OS == 16, f"{label}: the lock released before {data:#x}"
+    return len(stim.intended) - 1, stim.start_edges[-1], first_low
+
+
+def grid_stimulus(rng, acc_w, baud_inc):
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+    stim.idle(2 * OS)
+    return stim
+
+
+async def run_next_edge_case(dut, stim, label, seed):
+    """Model run, the frames against the bytes sent and their timestamps,
+    every output against the model in every cycle, the clean frames' stop
+    decisions from the tick grid; returns the expectation."""
+    exp, seen = await run_stop_case(dut, stim, label, seed)
+    check_stop_decisions(exp, stim, label, seen)
+    assert not exp.false_starts, f"{label}: false starts {exp.false_starts}"
+    return exp
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stop_pulse_then_data_pulse(dut):
+    """cp_rx_next_edge (start edge before S), spec 4.3 and 4.4, target 3:
+    8N1 0x5A with a low pulse under two ticks on the three tick samples
+    that end at its first stop sample tick S, then 0xA5 right behind it (no
+    idle) with a low pulse under two ticks on the three tick samples of its
+    data bit 0 from the one after that bit's first (one tick after its
+    edge; at 16x from the third). At 8x one high tick sample lies between
+    the stop pulse and 0xA5's start edge, which the edge lock keeps: the
+    stop pulse's edge is 0xA5's timestamp; it lies before S with the line
+    high on the tick after S, so 0xA5's samples follow the next edge, its
+    own start edge on a high filtered line, and are placed for its first
+    low tick sample, where the data pulse leaves the bit's level on the
+    votes around it. At 16x the high run after the stop pulse frees the
+    lock. Both bytes as sent, at 115,200 baud (pulses of 109 clock samples
+    at 8x) and at P = 3.3 (7), twice each. Against the model in every
+    cycle, the bytes sent and the timestamps, 0x5A's stop decisions from
+    the tick grid and, at 8x, 0xA5's first stop sample tick where spec 4.3
+    places it."""
+    rng = random.Random("uart-rx-stop-pulse-then-data-pulse")
+    await start(dut)
+    # At 16x one tick later: at P = 3.3 no phase of the tick grid puts both
+    # pulses under 2P at the distance of the second tick sample.
+    data_pulse = (1 if OS == 8 else 2, 3)
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = []
+        for _ in range(2):
+            index, edge, first_low = behind_stop_pulse(stim, period, STOP_PULSE_TO_S, 0xA5,
+                                                       {1: data_pulse}, grid, 0x5A)
+            cases.append((index, edge, first_low, (0,), None))
+            stim.idle(2 * OS)
+        label = f"stop pulse then data pulse, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"stop-then-data-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: 0xA5 placed (offset, est) %s", label, placed)
+        dut._log.info("%s: %s", label, [hex(f.data) for f in exp.frames])
+    if OS == 8:
+        dut._log.info("cover: cp_rx_next_edge (start edge before S)")
+
+
+# Frames right behind a stop pulse that leaves the filter's count short:
+# (stop pulse, byte, its own pulses, est, offset from its first low tick
+# sample). On the stop bit's tick samples 5 to 7 (S - 1 to S + 1): the
+# start edge before S, the line low on S and on the tick after it, so the
+# samples follow the next edge but at most two ticks after the start edge,
+# one tick before the frame's own first low sample; the filter flips on
+# that sample (est 1). On samples 5 and 6 (S - 1 and S): the line high on
+# the tick after S, the samples follow the next edge; the filter flips on
+# the second low sample (est 1).
+NEGATIVE_LEAD_SHAPES = [((OS - 3, 3), 0x3C, {3: (2, 3)}, 1, -1), ((OS - 3, 2), 0xC3, {}, 1, 0)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def negative_lead_behind_stop_pulse(dut):
+    """cp_rx_negative_lead (behind a stop pulse) and cp_rx_next_edge (start
+    edge before S), spec 4.3 and 4.4: an 8N1 frame whose stop bit ends in a
+    low pulse under two ticks on its last three tick samples, from the clock
+    of the first through the clock of the last, the next frame right behind
+    it (its start edge a clock or more after the pulse) with a low pulse of
+    its own on tick samples 2 to 4 of its data bit 2; then one whose pulse
+    lies on the two tick samples before its last, the next frame right
+    behind (NEGATIVE_LEAD_SHAPES). The edge lock keeps the high run after
+    each pulse (no or one tick sample): the pulse's edge is the timestamp of
+    the frame behind. At 8x the pulse leaves the filter so short that it
+    flips on that frame's first or second low tick sample: est 1 (lead -1),
+    the samples placed one tick before its own first low tick sample for
+    the first shape (the placement table's second row), for it for the
+    second, where its data pulse still leaves the bit's level on the votes.
+    Every frame as sent, at both tick periods of STOP_GRIDS, against the
+    model in every cycle, the bytes sent and the timestamps, the clean
+    frames' stop decisions from the tick grid and, at 8x, the frames behind
+    where spec 4.3 places them with those estimates."""
+    rng = random.Random("uart-rx-negative-lead-behind-stop-pulse")
+    await start(dut)
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = []
+        for stop_pulse, data, own, est, offset in NEGATIVE_LEAD_SHAPES:
+            align_short_pulses(stim, period, [(0, 9, stop_pulse)] + [
+                (10 * OS, position, pulse) for position, pulse in own.items()])
+            _, _, [(stop_fall, stop_rise)] = grid_frame(stim, rng.getrandbits(8) | 0x80,
+                                                        {9: stop_pulse})
+            # the start edge a clock or more after the pulse's end
+            start_at = rng.randint(max(stop_rise, stim._tick(stim.position - 1)) + 1,
+                                   stim._tick(stim.position))
+            own_edge, first_low, _ = grid_frame(stim, data, own, start_at, placed=False)
+            assert lock_kept(stim, stop_rise, own_edge), f"{grid}: the lock released"
+            stim.start_edges[-1] = stop_fall
+            cases.append((len(stim.intended) - 1, stop_fall, first_low, (offset,), (est,)))
+            stim.idle(2 * OS)
+        label = f"negative lead behind a stop pulse, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"negative-lead-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: frames behind placed (offset, est) %s", label, placed)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_negative_lead (behind a stop pulse), "
+                      "cp_rx_next_edge (start edge before S)")
+
+
+# Start edges on S or the tick after it (spec 4.3's second row): (stop
+# pulse, byte behind, its own pulses, est). On the stop bit's tick samples
+# 6 and 7 (S and the tick after it), the byte behind with a low pulse on
+# samples 2 to 4 of its data bit 1: the filter flips on its first low
+# sample (est 0, lead -2). On sample 6 alone, the byte behind with a high
+# pulse on samples 1 and 2 of its start bit, which delays the flip five
+# ticks: placed no later than two ticks after the start edge (est 5). On
+# sample 7 alone (the tick after S): the filter flips on the second low
+# sample (est 1). Each placed for the frame's own first low tick sample,
+# two ticks after the start edge.
+ON_STOP_SAMPLE_SHAPES = [((OS // 2 + 2, 2), 0x96, {2: (2, 3)}, 0),
+                         ((OS // 2 + 2, 1), 0x69, {0: (1, 2)}, 5),
+                         ((OS // 2 + 3, 1), 0x5A, {}, 1)]
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def start_edge_on_stop_sample(dut):
+    """cp_rx_next_edge (start edge on S or the tick after it) and
+    cp_rx_negative_lead (behind a stop pulse), spec 4.3 and 4.4, target 3:
+    8N1 frames whose stop bit holds a low pulse under two ticks covering its
+    stop sample tick S, or the tick after it, from the clock of its first
+    tick sample through the clock of its last, with the next frame right
+    behind (ON_STOP_SAMPLE_SHAPES). At 8x the edge lock keeps the high run
+    between them: the pulse's edge is the timestamp of the frame behind; it
+    lies on S or the tick after it, so the samples follow the next edge, the
+    frame's own start edge, but no later than two ticks after the start
+    edge, and are placed for its own first low tick sample with est 0, 5
+    and 1. Every frame as sent, twice each at both tick periods of
+    STOP_GRIDS, against the model in every cycle, the bytes sent and the
+    timestamps, the clean frames' stop decisions from the tick grid and, at
+    8x, the frames behind where spec 4.3 places them with those estimates."""
+    rng = random.Random("uart-rx-start-edge-on-stop-sample")
+    await start(dut)
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = []
+        for _ in range(2):
+            for stop_pulse, data, own, est in ON_STOP_SAMPLE_SHAPES:
+                index, edge, first_low = behind_stop_pulse(stim, period, stop_pulse, data, own,
+                                                           grid)
+                cases.append((index, edge, first_low, (0,), (est,)))
+                stim.idle(2 * OS)
+        label = f"start edge on the stop sample, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"on-stop-sample-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: frames behind placed (offset, est) %s", label, placed)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_next_edge (start edge on S or the tick after it), "
+                      "cp_rx_negative_lead (behind a stop pulse)")
+
+
+# High pulses early in a start bit: (pulse in the start bit as in
+# grid_frame, whether the start edge falls on the clock of the first low
+# tick sample). One clock high right after the third low tick sample of a
+# start edge on a tick's clock comes while the filter's flip waits for that
+# clock, which abandons it; after the flip a pulse is no next edge. Spec
+# 4.3 places a frame on a clean line for its start edge, later when the
+# flip comes more than four ticks after it, but no more than two ticks
+# later; behind a low pulse that ends on the previous frame's stop sample
+# tick for its own start edge, the next edge, with the same two-tick limit.
+START_BIT_PULSES = [((1, 3), False), ((1, 2), False), ((1, 1), False), ((2, 1), False),
+                    ((2, 0), True), ((3, 3), False)]
+START_PULSE_OFFSETS = (0, 1, 2)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def high_pulse_early_in_start_bit(dut):
+    """cp_rx_next_edge (start edge before S), spec 4.3 and 4.4, target 3:
+    8N1 frames whose start bit holds a high pulse under two ticks after one
+    to three low tick samples (on one to three tick samples, or, with the
+    start edge on a tick's clock, on the one clock after the third low one:
+    START_BIT_PULSES) on an idle line, and those on one or two tick samples
+    right behind a frame whose stop bit ends in a low pulse on the three
+    tick samples that end at its stop sample tick. The pulse's falling end
+    comes with the filtered line still high, a next edge, but the edge lock
+    holds: the timestamp stays at the start edge (behind the stop pulse, at
+    the stop pulse's edge). At 8x the samples are placed within two ticks
+    after the frame's own first low tick sample (spec 4.3, margins). Every
+    frame as sent, at both tick periods of STOP_GRIDS, against the model in
+    every cycle, the bytes sent and the timestamps and, at 8x, each frame's
+    first stop sample tick where spec 4.3 places it."""
+    rng = random.Random("uart-rx-high-pulse-early-in-start-bit")
+    await start(dut)
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = []
+        for pulse, on_tick in START_BIT_PULSES:
+            align_short_pulses(stim, period, [(0, 0, pulse)])
+            start_at = stim._tick(stim.position) if on_tick else None
+            own_edge, first_low, _ = grid_frame(stim, rng.getrandbits(8), {0: pulse}, start_at,
+                                                placed=False)
+            cases.append((len(stim.intended) - 1, own_edge, first_low, START_PULSE_OFFSETS, None))
+            stim.idle(2 * OS)
+        # behind a stop pulse those under three tick samples: no phase of the
+        # tick grid at P = 3.3 puts two three-sample pulses this close under 2P
+        for pulse, on_tick in START_BIT_PULSES:
+            if on_tick or pulse[1] == 3:
+                continue
+            index, edge, first_low = behind_stop_pulse(stim, period, STOP_PULSE_TO_S,
+                                                       rng.getrandbits(8), {0: pulse}, grid)
+            cases.append((index, edge, first_low, START_PULSE_OFFSETS, None))
+            stim.idle(2 * OS)
+        label = f"high pulse early in the start bit, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"start-pulse-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: frames placed (offset, est) %s", label, placed)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_next_edge (start edge before S)")
+
+
+# A start edge on the clock of a tick sample and a high pulse from the clock
+# after its third low tick sample through its fifth: the filter's flip,
+# waiting for that clock, is abandoned, and the pulse delays it to the
+# eighth low tick sample, five ticks late (spec 4.2).
+FLIP_FIVE_LATE_PULSE = (3, 2, AFTER_TICK)
+FLIP_FIVE_LATE_FRAMES = (0x00, 0xFF, 0x55, 0xAA)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def start_pulse_delays_flip_five_ticks(dut):
+    """cp_rx_next_edge (est 5), spec 4.2 and 4.3, target 3: 8N1 frames
+    FLIP_FIVE_LATE_FRAMES on an idle line, each with its start edge on the
+    clock of its first low tick sample and a high pulse under two ticks
+    from the clock after its third low tick sample through its fifth
+    (FLIP_FIVE_LATE_PULSE), which delays the filter's flip five ticks. At
+    8x est is 5 (lead 3, START begins at HALF-1) and the samples are placed
+    two ticks after the frame's first low tick sample, no later. Every
+    frame as sent, at both tick periods of STOP_GRIDS, against the model in
+    every cycle, the bytes sent and the timestamps and, at 8x, each frame's
+    first stop sample tick where spec 4.3 places it."""
+    rng = random.Random("uart-rx-start-pulse-delays-flip-five-ticks")
+    await start(dut)
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = []
+        for data in FLIP_FIVE_LATE_FRAMES:
+            align_short_pulses(stim, period, [(0, 0, FLIP_FIVE_LATE_PULSE)])
+            own_edge, first_low, _ = grid_frame(stim, data, {0: FLIP_FIVE_LATE_PULSE},
+                                                stim._tick(stim.position), placed=False)
+            cases.append((len(stim.intended) - 1, own_edge, first_low, (2,), (5,)))
+            stim.idle(2 * OS)
+        label = f"start pulse delays the flip five ticks, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"flip-five-late-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: frames placed (offset, est) %s", label, placed)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_next_edge (est 5)")
