@@ -1208,6 +1208,53 @@ def t3_stop_pulse(placement, length, first_tick, sample_tick):
     return first_tick, sample_tick - first_tick + 1
 
 
+def t3_stop_frame(bench, grid, period, start_ps, width, placed):
+    """A stop-sweep frame of ``width`` bits from start_ps at tick period
+    ``period``, moved by whole ticks until the three tick samples ending at
+    the sample tick of each stop position placed "three" span floor(2P)
+    clocks at most. Returns the start time, the bit edges (and the end of
+    the last stop bit) on rx_i, the cycles in which the synchronized line
+    shows them, the HUNT->START cycle of a clean line, per stop position
+    (the tick two before its sample tick, its sample tick), and the ticks
+    moved."""
+    limit = math.ceil(2 * period)
+    bit_ps = OS * period * PERIOD_PS
+    positions = list(range(9, width))
+    for moved in range(4 * OS):
+        edge_times = [t3_off_clock(bench, start_ps + position * bit_ps)
+                      for position in range(width + 1)]
+        sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
+        low = grid.at_or_after(sync_edges[0], 3)
+        start_cycle = low[2] + 1      # HUNT->START on a clean line
+        ticks = [low[2]] + grid.at_or_after(start_cycle + 1, sample_tick_index(width - 1) + 1)
+        samples = [(ticks[sample_tick_index(position) - 2], ticks[sample_tick_index(position)])
+                   for position in positions]
+        if all(last - first < limit for (first, last), position in zip(samples, positions)
+               if placed[position] == "three"):
+            return start_ps, edge_times, sync_edges, start_cycle, samples, moved
+        start_ps = t3_off_clock(bench, start_ps + period * PERIOD_PS)
+    raise AssertionError(f"no two tick periods of {limit - 1} clocks at {placed}")
+
+
+def t3_stop_pulses(sync_edges, samples, stops, placed, length, pulses_by, three_by):
+    """The pulses (first cycle, clock samples) of a stop-sweep frame, one per
+    stop position, counted by (stop 1 or 2, pulse level) in pulses_by and,
+    when on exactly the three tick samples, in three_by."""
+    pulses = []
+    for position, level, (first_tick, sample_tick) in zip(range(9, 9 + len(stops)), stops,
+                                                          samples):
+        first, clocks = t3_stop_pulse(placed[position], length, first_tick, sample_tick)
+        # The pulse stays in its bit, one clean clock before the next edge.
+        assert sync_edges[position] < first and first + clocks + 1 <= sync_edges[position + 1], \
+            (position, first, clocks, sync_edges[position:position + 2])
+        pulses.append((first, clocks))
+        key = (position - 8, 1 - level)
+        pulses_by[key] = pulses_by.get(key, 0) + 1
+        if first == first_tick and first + clocks - 1 == sample_tick:
+            three_by[key] = three_by.get(key, 0) + 1
+    return pulses
+
+
 async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
     """8N1, then 8N2 frames at the nominal rate, one per (placement, pulse
     length) combination (T3_STOP_PLACEMENTS for each length, then "three"
@@ -1262,37 +1309,11 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
                 target = positions[index % len(positions)]
                 placed = {position: placement if placement != "three" or position == target
                           else "first" for position in positions}
-                for _ in range(4 * OS):
-                    edge_times = [t3_off_clock(bench, start_ps + position * bit_ps)
-                                  for position in range(width + 1)]
-                    sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
-                    low = grid.at_or_after(sync_edges[0], 3)
-                    start_cycle = low[2] + 1      # HUNT->START on a clean line
-                    ticks = [low[2]] + grid.at_or_after(start_cycle + 1,
-                                                        sample_tick_index(width - 1) + 1)
-                    samples = [(ticks[sample_tick_index(position) - 2],
-                                ticks[sample_tick_index(position)]) for position in positions]
-                    if all(last - first < limit
-                           for (first, last), position in zip(samples, positions)
-                           if placed[position] == "three"):
-                        break
-                    start_ps = t3_off_clock(bench, start_ps + period * PERIOD_PS)
-                    moves += 1
-                else:
-                    raise AssertionError(f"no two tick periods of {limit - 1} clocks at {target}")
-                pulses = []
-                for position, level, (first_tick, sample_tick) in zip(positions, stops, samples):
-                    first, clocks = t3_stop_pulse(placed[position], length, first_tick,
-                                                  sample_tick)
-                    # The pulse stays in its bit, one clean clock before the next edge.
-                    assert sync_edges[position] < first and \
-                        first + clocks + 1 <= sync_edges[position + 1], \
-                        (position, first, clocks, sync_edges[position:position + 2])
-                    pulses.append((first, clocks))
-                    key = (position - 8, 1 - level)
-                    pulses_by[key] = pulses_by.get(key, 0) + 1
-                    if first == first_tick and first + clocks - 1 == sample_tick:
-                        three_by[key] = three_by.get(key, 0) + 1
+                frame = t3_stop_frame(bench, grid, period, start_ps, width, placed)
+                start_ps, edge_times, sync_edges, start_cycle, samples, moved = frame
+                moves += moved
+                pulses = t3_stop_pulses(sync_edges, samples, stops, placed, length, pulses_by,
+                                        three_by)
                 levels = list(zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] +
                                   list(stops)))
                 brk = data == 0 and stops[0] == 0
@@ -1310,10 +1331,12 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
                 frame_ps = start_ps + (width + idle_bits) * bit_ps
                 # A low pulse on the last stop bit loads and locks the
                 # start-edge register (spec 4.4); less than three ticks before
-                # the next start edge it would count for that frame (spec
-                # 4.3, margins). Four ticks of high line hold a high run the
-                # filter passes (three tick samples and a clock more), so
-                # that the next frame starts on its own edge, where placed.
+                # the next start edge it would be that frame's start edge and
+                # leave the filter short (at 16x the frame can then be placed
+                # up to two ticks early, spec 4.2; t3_stop_behind sends frames
+                # there). Four ticks of high line hold a high run the filter
+                # passes (three tick samples and a clock more), so that the
+                # next frame starts on its own edge, where placed.
                 first, clocks = pulses[-1]
                 if stops[-1] == 1:
                     pulse_end_ps = bench.edge0_ps + (first + clocks) * PERIOD_PS
@@ -1386,6 +1409,285 @@ async def t3_stop_sweep_fast_os8(dut):
     """T3 on the stop samples at 8x, tick period 3.3 clocks: pulses of 1..7
     clock samples, 20 times over at changing accumulator phases."""
     await t3_stop_sweep(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-stop-fast-os8")
+
+
+# ------------------- T3 on the stop samples, the next frame right behind (spec 4.3)
+# A low pulse on a last stop bit, less than three ticks before the start edge
+# of a frame right behind it, is that frame's start edge (spec 4.4) and leaves
+# the filter short. At 8x the frame behind is placed for its own start edge
+# (spec 4.3, margins), or one tick before it where the base edge of spec 4.3
+# says so (t3_behind_shift), and one pulse under two ticks in a data or stop
+# bit changes no bit; at 16x the stop pulse ends mid-bit, six tick samples of
+# high line before the frame behind, which starts as on a clean line. The frame
+# behind carries one pulse, of the other level than its bit, where the votes
+# of a frame placed three ticks early would take it: "early" from the clock of
+# tick sample 1 of a bit whose level differs from the bit before it (tick
+# sample 0 is the first to show the bit), "stop" the same in the first stop
+# bit after a 0 in data bit 7; or where the votes of a frame placed late would
+# take it: "late", ending on the clock of the last tick sample of a bit whose
+# level differs from the bit after it (earlier by the clocks it needs to end
+# one clean clock before the next edge). The "three" forms cover exactly tick
+# samples 1..3, or the last three, of a bit whose ticks there span floor(2P)
+# clocks (in no such bit: ceil(2P) clock samples from the same clock); the
+# others have the length of the stop pulse in front of them. (shape, pulse
+# level), in turn:
+T3_BEHIND_KINDS = (("early", 0), ("early", 1), ("early three", 0), ("early three", 1),
+                   ("late", 0), ("late", 1), ("late three", 0), ("late three", 1),
+                   ("stop", 0), ("stop three", 0))
+
+
+def t3_behind_pulse(grid, kind, length, limit, sync_edges, turn):
+    """The pulse of a frame behind a stop pulse: (bit position, (first cycle,
+    clock samples), on exactly three tick samples, moved earlier to stay in
+    its bit). ``turn`` chooses among the bit positions (1..8 data, 9 the
+    first stop bit) that the kind allows, and that fit for a "three" form."""
+    shape, level = kind
+    if shape.startswith("stop"):
+        allowed = [9]
+    elif shape.startswith("early"):
+        allowed = list(range(1 if level == 0 else 2, 9))     # the start bit is 0
+    else:
+        allowed = list(range(1, 8 if level == 0 else 9))     # the stop bit is 1
+
+    def place(position, exact):
+        ticks = grid.at_or_after(sync_edges[position], OS)
+        if shape.startswith("late"):
+            first_tick, last_tick = ticks[OS - 3], ticks[OS - 1]
+            first = first_tick if exact else last_tick - length + 1
+        else:
+            first_tick, last_tick = ticks[1], ticks[3]
+            first = first_tick
+        clocks = last_tick - first_tick + 1 if exact else length
+        # Clear of the next edge by one clean clock.
+        return first, clocks, first + clocks + 1 - sync_edges[position + 1]
+
+    def fits(position):
+        _, clocks, over = place(position, True)
+        return clocks <= limit and over <= 0
+
+    if shape.endswith("three"):
+        fitting = [position for position in allowed if fits(position)]
+        if fitting:
+            position = fitting[turn % len(fitting)]
+            first, clocks, _ = place(position, True)
+            return position, (first, clocks), True, False
+        length = limit
+    position = allowed[turn % len(allowed)]
+    first, clocks, over = place(position, False)
+    assert over <= 0 or shape.startswith("late"), (kind, position, first, clocks, sync_edges)
+    return position, (first - max(over, 0), clocks), False, over > 0
+
+
+def t3_behind_shift(grid, stop_tick, pulse, behind_first):
+    """Ticks from the own start edge of the frame behind at 8x (B, its first
+    low tick sample ``behind_first``) to the edge its samples are placed for:
+    spec 4.3's base edge Y, the start edge being the stop pulse's (A, the
+    first low tick sample of ``pulse``; S the last stop sample tick): B when
+    A is before S and sync is high on S or the tick after it, else
+    min(B, A + 2). For these pairs that is B but for A = S with B = S + 3,
+    or A before S with sync low from S through B = S + 1: there B - 1."""
+    first, clocks = pulse
+    run = grid.at_or_after(min(first, stop_tick), 16)
+    index = {cycle: k for k, cycle in enumerate(run)}
+    a = index[grid.at_or_after(first, 1)[0]]
+    s, b = index[stop_tick], index[behind_first]
+
+    def low(k):
+        return first <= run[k] < first + clocks or k >= b
+    base = b if a < s and not (low(s) and low(s + 1)) else min(b, a + 2)
+    return base - b
+
+
+def t3_behind_data(rng, kind, position, stop_bits):
+    """Random data with the levels the pulse's kind needs: the bit at
+    ``position`` of the other level than the pulse, the bit before it (or
+    after it, for "late") of the pulse's level."""
+    shape, level = kind
+    bits = [0] + [rng.getrandbits(1) for _ in range(8)] + [1] * stop_bits
+    neighbour = position + 1 if shape.startswith("late") else position - 1
+    for place, value in ((position, 1 - level), (neighbour, level)):
+        if 1 <= place <= 8:
+            bits[place] = value
+    assert bits[position] == 1 - level and bits[neighbour] == level, (kind, position, bits)
+    return sum(bit << k for k, bit in enumerate(bits[1:9]))
+
+
+async def t3_stop_behind(dut, rate, lengths, repeats, seed):
+    """Pairs of frames: the stop-sweep frame whose last stop bit is sent high
+    with its low pulse (t3_stop_sweep: every placement and length, 8N1 and
+    8N2 with both stop bits carrying one, ``repeats`` times over), then at
+    once, from the end of that stop bit, a frame with one pulse of its own
+    (T3_BEHIND_KINDS in turn). Data of the first frame alternately 0 and
+    random non-zero, of the frame behind random with the levels its pulse
+    needs. Each pair starts 0 to ceil(P) - 1 clocks after the frame before
+    it, at least four ticks after the end of a low pulse on its last stop
+    bit. The framing and break triggers are on. Each frame gives one record,
+    with data, framing error, break and trigger as sent; every frame and hit
+    is as the model gives it; the first frame of a pair has its stop strobe
+    on the sweep's stop sample tick, and the frame behind on the one of its
+    own start edge, at 8x one tick earlier where spec 4.3's base edge is
+    one tick before it (t3_behind_shift)."""
+    rng = random.Random(seed)
+    increment = t3_increment(rate)
+    period = (1 << ACC_W_PARAM) / increment
+    limit = math.ceil(2 * period)
+    bench = ChannelBench(dut)
+    await bench.start()
+    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
+    await bench.apply(cfg_for(two_stop=0, **settings))
+    grid = TickGrid(bench.adopts[-1], increment)
+    bit_ps = OS * period * PERIOD_PS
+    combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
+    if limit in lengths:
+        combos += [("three", limit)] * T3_STOP_THREE_REPEATS
+    combos *= repeats
+    sent, starts, stop_ticks, described = [], [], [], []
+    pulses_by, three_by = {}, {}        # stop pulses of the first frames, as in the sweep
+    kinds_by, kinds_three, positions_by = {}, {}, {}
+    turns, shifts = {}, {}
+    moves = shifted = 0
+    await bench.off_edge()
+    frame_ps = now_ps() + 4 * bit_ps
+    for stop_bits in (1, 2):
+        if stop_bits == 2:
+            await Timer(int(3 * bit_ps), unit="ps")
+            await bench.apply(cfg_for(two_stop=1, **settings))
+            await bench.off_edge()
+            frame_ps = now_ps() + 4 * bit_ps
+        width = 9 + stop_bits
+        positions = list(range(9, width))
+        stops = (1,) * stop_bits
+        for index, (placement, length) in enumerate(combos):
+            data = 0 if index % 2 == 0 else rng.randint(1, 255)
+            gap_ps = rng.randrange(math.ceil(period)) * PERIOD_PS
+            target = positions[index % len(positions)]
+            placed = {position: placement if placement != "three" or position == target
+                      else "first" for position in positions}
+            frame = t3_stop_frame(bench, grid, period, t3_off_clock(bench, frame_ps + gap_ps),
+                                  width, placed)
+            start_ps, edge_times, sync_edges, start_cycle, samples, moved = frame
+            moves += moved
+            pulses = t3_stop_pulses(sync_edges, samples, stops, placed, length, pulses_by,
+                                    three_by)
+            # The frame behind: its start edge where the last stop bit ends.
+            kind = T3_BEHIND_KINDS[len(sent) // 2 % len(T3_BEHIND_KINDS)]
+            behind_edges = [t3_off_clock(bench, edge_times[width] + position * bit_ps)
+                            for position in range(width + 1)]
+            behind_sync = [bench.cycle_of(t) + 1 for t in behind_edges]
+            turns[kind] = turns.get(kind, -1) + 1
+            position, pulse, exact, moved_earlier = t3_behind_pulse(
+                grid, kind, length, limit, behind_sync, turns[kind])
+            shifted += moved_earlier
+            behind_data = t3_behind_data(rng, kind, position, stop_bits)
+            low = grid.at_or_after(behind_sync[0], 3)
+            behind_start = low[2] + 1
+            ticks = [low[2]] + grid.at_or_after(behind_start + 1, sample_tick_index(9) + 1)
+            kinds_by[kind] = kinds_by.get(kind, 0) + 1
+            kinds_three[kind] = kinds_three.get(kind, 0) + exact
+            positions_by[position] = positions_by.get(position, 0) + 1
+            levels = list(zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] +
+                              list(stops)))
+            levels += list(zip(behind_edges, [0] + [(behind_data >> k) & 1 for k in range(8)] +
+                               list(stops)))
+            await t3_drive(bench, levels, pulses + [pulse])
+            sent += [data, behind_data]
+            starts += [start_cycle, behind_start]
+            # The first stop sample tick of each: the sweep's, and that of
+            # the edge spec 4.3 places the frame behind for.
+            shift = 0
+            if OS == 8:
+                shift = t3_behind_shift(grid, samples[-1][1], pulses[-1], low[0])
+            shifts[shift] = shifts.get(shift, 0) + 1
+            stop_ticks += [samples[0][1], ticks[sample_tick_index(9) + shift]]
+            described += [(f"8N{stop_bits}", placement, pulses),
+                          (f"8N{stop_bits} behind", kind, position, pulse)]
+            frame_ps = behind_edges[width]
+            if position == width - 1:
+                # Its own low pulse on the last stop bit: the rule of the
+                # sweep, four ticks of high line before the next pair.
+                frame_ps = max(frame_ps, bench.edge0_ps + sum(pulse) * PERIOD_PS +
+                               4 * period * PERIOD_PS)
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = [[] for _ in sent]
+    for cycle, frame in bench.frames:
+        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    wrong = [index for index, got in enumerate(received)
+             if [(f.data, f.framing_err, f.brk, f.trigger, f.parity_err) for f in got] !=
+             [(sent[index], 0, 0, 0, 0)]]
+    wrong_by = {}
+    for index in wrong:
+        name = "first" if index % 2 == 0 else "{} {}".format(*described[index][1])
+        wrong_by[name] = wrong_by.get(name, 0) + 1
+    label = f"T3 stop samples, next frame behind, {OS}x, {rate} (P {period:.3f})"
+    dut._log.info("%s: %d combinations (pulse lengths %d..%d clock samples, ceil(2P) = %d, each "
+                  "placed %s, and %d on exactly the three tick samples ending at the stop sample "
+                  "tick, from frames moved %d ticks), %d times over: %d pairs (8N1 %d, 8N2 %d), "
+                  "%d frames; stop pulses (stop bit, pulse level): %s, of them on exactly the "
+                  "three tick samples: %s; pulses of the frames behind (shape, pulse level): %s, "
+                  "of them on exactly three tick samples: %s, by bit position (9: first stop): "
+                  "%s, %d moved earlier to stay in their bit; %d records, %d frames not as sent "
+                  "(by the pulse of the frame behind, \"first\" for a pair's first frame): %s",
+                  label, len(combos) // repeats, lengths[0], lengths[-1], limit,
+                  "/".join(T3_STOP_PLACEMENTS), combos.count(("three", limit)) // repeats, moves,
+                  repeats, len(sent) // 2, len(combos), len(combos), len(sent),
+                  dict(sorted(pulses_by.items())), dict(sorted(three_by.items())),
+                  {f"{shape} {level}": count for (shape, level), count in kinds_by.items()},
+                  {f"{shape} {level}": count for (shape, level), count in kinds_three.items()
+                   if shape.endswith("three")}, dict(sorted(positions_by.items())), shifted,
+                  len(bench.frames), len(wrong), wrong_by)
+    for index in wrong[:6]:
+        dut._log.warning("%s: frame %d %s, sent %#04x, received %s; the pair's first frame: "
+                         "%s", label, index, described[index], sent[index], received[index],
+                         described[index - index % 2])
+    assert lengths[-1] <= limit, f"{label}: lengths beyond ceil(2P)"
+    assert all(kinds_three[kind] for kind in T3_BEHIND_KINDS if kind[0].endswith("three")), \
+        f"{label}: a three-tick form never fitted: {kinds_three}"
+    assert len(bench.frames) == len(sent), \
+        f"{label}: {len(bench.frames)} records for {len(sent)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
+    model_frames = bench.check(label)
+    misplaced = [index for index, frame in enumerate(model_frames)
+                 if frame.strobe_cycle - (OS == 8) != stop_ticks[index]]
+    assert not misplaced, (
+        f"{label}: frames with the stop strobe off their first stop sample tick, first (frame, "
+        f"strobe, ticks, frame sent): " + "; ".join(
+            f"{index}, {model_frames[index].strobe_cycle}, {stop_ticks[index]}, "
+            f"{described[index]}" for index in misplaced[:3]))
+    assert not bench.model_false_starts, f"{label}: the model saw a false start"
+    dut._log.info("%s: %d frames as sent and as the model; frames behind placed (ticks from "
+                  "their own start edge): %s", label, len(sent), dict(sorted(shifts.items())))
+
+
+@only("t3_sweep_os16", timeout_time=400, timeout_unit="ms")
+async def t3_stop_behind_115200_os16(dut):
+    """T3 on the stop samples at 16x, 115,200 baud (P = 27.127), the next
+    frame right behind with a pulse of its own (t3_stop_behind)."""
+    await t3_stop_behind(dut, "115200", t3_lengths("115200"), 1,
+                         "channel-rx-t3-behind-115200-os16")
+
+
+@only("t3_sweep_os16", timeout_time=200, timeout_unit="ms")
+async def t3_stop_behind_fast_os16(dut):
+    """T3 on the stop samples at 16x, tick period 3.3 clocks, the next frame
+    right behind with a pulse of its own, 10 times over."""
+    await t3_stop_behind(dut, "fast", t3_lengths("fast"), 10, "channel-rx-t3-behind-fast-os16")
+
+
+@only(*T3_OS8_PARTS, timeout_time=300, timeout_unit="ms")
+async def t3_stop_behind_115200_os8(dut):
+    """T3 on the stop samples at 8x, 115,200 baud (P = 54.254), the next
+    frame right behind with a pulse of its own; the variants _a to _d as for
+    t3_stop_sweep_115200_os8."""
+    part = T3_OS8_PARTS.index(VARIANT)
+    await t3_stop_behind(dut, "115200", t3_lengths("115200", part, len(T3_OS8_PARTS)), 1,
+                         f"channel-rx-t3-behind-115200-os8-part-{part}")
+
+
+@only("t3_sweep_os8_a", timeout_time=200, timeout_unit="ms")
+async def t3_stop_behind_fast_os8(dut):
+    """T3 on the stop samples at 8x, tick period 3.3 clocks, the next frame
+    right behind with a pulse of its own, 20 times over."""
+    await t3_stop_behind(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-behind-fast-os8")
 
 
 # ------------------------------------- 8x samples settled by the next clock
