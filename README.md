@@ -61,11 +61,11 @@ then runs the test command:
 
 Measured once in a fresh clone with an empty HOME on this project's
 8-core machine, with a layout running beside it on four of the cores:
-`.ci/run` passed in 32 min 3 s of wall time and 193 minutes of CPU time
-(11,054 s user + 508 s system, by `/usr/bin/time`), most of it `make test`
-(544 cases passed, one known failure reported); `make coverage` took
+`.ci/run` passed in 24 min 9 s of wall time and 144 minutes of CPU time
+(8,089 s user + 522 s system, by `/usr/bin/time`), most of it `make test`
+(572 cases passed, no known failure listed); `make coverage` took
 seconds (it merged the data `make test` wrote). On a two-core machine that
-CPU time is about 97 minutes of wall time if both cores stay busy; a run on
+CPU time is about 72 minutes of wall time if both cores stay busy; a run on
 two cores was not made. The tests of
 `tests/dht` and `tests/a429` are not in the suite (known issues).
 
@@ -92,8 +92,8 @@ two cores was not made. The tests of
   local run says so on one line and compiles uncached. Builds use random initial state
   (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on; each
   test has a fixed seed derived from its name. A test listed in
-  `tests/known_failures.txt` is reported but does not fail the run (one is
-  listed, a known issue below). Every run of `tests/run.py` writes `manifest.json` beside the
+  `tests/known_failures.txt` is reported but does not fail the run (none is
+  listed). Every run of `tests/run.py` writes `manifest.json` beside the
   builds (`build/test`, or `$OT_BUILD_DIR/test`): coverage on or off, the
   filters, each job with its result and its `coverage.dat` digest, the
   digest of every file of `rtl/` and `tests/` at the start, and any file
@@ -200,12 +200,12 @@ The integrator's obligations are in the spec, section 1.4.
 | T1 trigger latency | at most 3 clocks after the first-stop-bit strobe, the same everywhere | from the first stop sample tick: 1 clock at OVERSAMPLE 16 and 2 at OVERSAMPLE 8 (its stop decision comes one clock after the tick), on all four channels for pattern (1 to 4 bytes, masked), parity, framing and break triggers and a pattern frame with a low second stop bit, at both OVERSAMPLE values; for `trig_count` 0, 1, 2 and 300 at 16x and 2 at 8x; for a sequence straddling two configuration applies at 16x | `make test` (`test_top_trig_latency` variants `default`, `os8`; `test_top_trig_count` variants `default`, `os8`; `test_top_cfg_unchanged`) |
 | T2 rate tolerance | zero byte errors, 8N2 at 16x, sender off by ±2%, 2,000 random frames per channel and per offset | one channel at 115,200 baud nominal: 0 errors in 2,000 frames at -2.003% and at +2.004%; all four channels at once through memory, 1 Mbaud nominal: 0 errors in 2,000 frames on each channel at -2.057% and at +2.041% | `make test` (`test_channel_rx` variants `t2_minus2`, `t2_plus2`; `test_top_t2` variants `sender_minus2`, `sender_plus2`) |
 | T2 at 8x (a figure, the target is 16x) | - | 8N2, 115,200 baud: 0 errors in 2,000 frames at -5.255% and at +3.500% | `make test` (`test_channel_rx` variants `t2_os8_minus`, `t2_os8_plus`) |
-| T3 glitches | pulses under two ticks never start a frame or change a bit | filter alone: 15,382 single pulses of every length from 1 to ceil(2P) clock samples at every tick phase, both polarities, at tick periods P of 27.127, 54.254, 3.3 and 8 clocks: none flipped it; at 16x, 115,200 baud: pulses of 1 to 55 clock samples (2P = 54.25) at every tick phase, 17,640 in every bit of 1,764 frames and 1,764 on the idle line, and at a tick period of 3.3 clocks 5,920 in 592 frames and 592 on the idle line: no bit changed, no frame started; at 8x, 115,200 baud: pulses of 1 to 109 clock samples (2P = 108.5) at every tick phase, 25,740 in the start, data and stop bits of 8,580 frames and 6,435 on the idle line, and at 3.3 clocks 2,368 in 790 frames and 592 on the idle line: no bit changed, no frame started; on the stop samples, pulses of every length up to ceil(2P) from the clock of the tick two before a first or second stop sample tick, to that tick's clock or the clock after it, and exactly on its three tick samples, both levels, in 8N1 and 8N2 frames: at 16x, 115,200 baud, 1,014 pulses in 676 frames (32 of them exactly on three tick samples), at 8x, 115,200 baud, 1,986 in 1,324 frames (29), and at 8x and 3.3 clocks 3,000 in 2,000 frames (398): every record as sent, no framing error or break, none lost or added; at the top level, a pulse of 55 or 109 samples on three ticks on an idle line before a frame and before data bit 3's sample, at 16x and 8x: gap flag and data as sent; and a pulse on the three tick samples ending at the first stop sample tick (8x: 109 samples at P = 54.254, 7 at P = 3.3) or on the three ticks before it (16x: 55 samples) in 0x5A and 0x00, each followed at once by 0xA5: every record as sent, with its trigger bit | `make test` (`test_glitch_filter`; `test_channel_rx` variants `t3_sweep_os16`, `t3_sweep_os8_a` to `t3_sweep_os8_d`, `os16`, `t3_os8`; `test_top_t3_glitch`; `test_top_t3_stop` variants `default`, `os8`, `os8_fast`) |
+| T3 glitches | pulses under two ticks never start a frame or change a bit | filter alone: 15,382 single pulses of every length from 1 to ceil(2P) clock samples at every tick phase, both polarities, at tick periods P of 27.127, 54.254, 3.3 and 8 clocks: none flipped it; at 16x, 115,200 baud: pulses of 1 to 55 clock samples (2P = 54.25) at every tick phase, 17,640 in every bit of 1,764 frames and 1,764 on the idle line, and at a tick period of 3.3 clocks 5,920 in 592 frames and 592 on the idle line: no bit changed, no frame started; at 8x, 115,200 baud: pulses of 1 to 109 clock samples (2P = 108.5) at every tick phase, 25,740 in the start, data and stop bits of 8,580 frames and 6,435 on the idle line, and at 3.3 clocks 2,368 in 790 frames and 592 on the idle line: no bit changed, no frame started; on the stop samples, pulses of every length up to ceil(2P) from the clock of the tick two before a first or second stop sample tick, to that tick's clock or the clock after it, and exactly on its three tick samples, both levels, in 8N1 and 8N2 frames: at 16x, 115,200 baud, 1,014 pulses in 676 frames (32 of them exactly on three tick samples), at 8x, 115,200 baud, 1,986 in 1,324 frames (29), and at 8x and 3.3 clocks 3,000 in 2,000 frames (398): every record as sent, no framing error or break, none lost or added; at the top level, a pulse of 55 or 109 samples on three ticks on an idle line before a frame and before data bit 3's sample, at 16x and 8x: gap flag and data as sent; and a pulse on the three tick samples ending at the first stop sample tick (8x: 109 samples at P = 54.254, 7 at P = 3.3) or on the three ticks before it (16x: 55 samples) in 0x5A and 0x00, each followed at once by 0xA5: every record as sent, with its trigger bit; a frame right behind a low pulse on the last stop bit (every length and placement of the stop-sample sweep, 8N1 and 8N2), with one pulse of its own from the clock of a bit's second tick sample, ending on its last, or in its stop bit, both levels, also on exactly three tick samples: at 16x, 115,200 baud, 338 pairs, and at 3.3 clocks 500; at 8x, 115,200 baud, 662 pairs, and at 3.3 clocks 1,000: every record as sent, every frame behind placed for its own start edge (17 of the 1,000 at 3.3 clocks one tick before it, as spec 4.3 gives); at the top level at 8x, 54.254 and 3.3 clocks, 0xA5 right behind 0x5A's stop-sample pulse with a pulse of its own in data bit 0, data bit 3 or its stop bit, behind 0x5A's second stop bit at 8N2, and with the cycles of a reported capture (0x5A from 5,701, its pulse 9,871 to 9,979, 0xA5 from 10,042 with a pulse at 10,530 to 10,638): 0x11, 0x5A, 0xA5 as sent with their trigger bits, 0xA5 stamped with the pulse's edge (spec 4.4) | `make test` (`test_glitch_filter`; `test_uart_rx` variant `os8`; `test_channel_rx` variants `t3_sweep_os16`, `t3_sweep_os8_a` to `t3_sweep_os8_d`, `os16`, `t3_os8`; `test_top_t3_glitch`; `test_top_t3_stop` variants `default`, `os8`, `os8_fast`) |
 | tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
-| coverage | 90% of lines and branches, every test-plan point | 982/982 lines and 427/427 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 73 test-plan points hit | `make coverage` |
+| coverage | 90% of lines and branches, every test-plan point | 1,029/1,029 lines and 450/450 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 74 test-plan points hit | `make coverage` |
 | formal | key control properties proved | odeon_trig's and the shared units: 48 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 27 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (208 diodes inserted); worst setup slack +2.07 ns (slow corner, 20 ns period; the path from `arm_i` through three of the hold buffers its 0 ns minimum delay needs, the time-base clear, a channel's strobe and hit, into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,517 hold buffers inserted (3,515 at the clock tree; the ports' 0 ns minimum delays); 301,437 um^2 of cells after synthesis, 379,688 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, on this RTL and constraints) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (208 diodes inserted); worst setup slack +2.07 ns (slow corner, 20 ns period; the path from `arm_i` through three of the hold buffers its 0 ns minimum delay needs, the time-base clear, a channel's strobe and hit, into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,517 hold buffers inserted (3,515 at the clock tree; the ports' 0 ns minimum delays); 301,437 um^2 of cells after synthesis, 379,688 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, on this RTL and constraints, at the default parameters, so OVERSAMPLE 16) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
@@ -226,7 +226,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 
 ## Known issues
 
-- T3 at OVERSAMPLE 8 holds for one pulse per frame at nominal edge timing (the measured figure), a pulse within three ticks before a start edge counting for that frame (`doc/spec.rst` 4.3, margins). With a pulse in every frame of back-to-back traffic it does not hold: a low pulse on the last ticks of a stop bit is taken as the next frame's start edge (its timestamp, spec 4.4) and leaves the glitch filter short, so that frame is placed up to three ticks early, and a second pulse in it can change a data bit or its stop sample. `test_uart_rx:os8::back_to_back_stop_pulses` shows it (listed in `tests/known_failures.txt`); a random probe outside the suite (20-frame segments at 115,200 baud and at tick periods of 8 and 3.3 clocks) found such a frame in 18 to 24 of 100 segments with a pulse in every frame and in none of 100 with a pulse in every second frame. An exhaustive analysis outside the suite, made on the receiver before its vote needed a clock sample beyond three ticks and not repeated since, found that with the start edge and one other edge each displaced by one tick in opposite directions 424 of 141,856 worst-case pulse placements (0.30%) still changed a bit; a pulse that merges with the start bit looks like a real early edge.
+- T3 at OVERSAMPLE 8 is measured for one pulse per frame at nominal edge timing (a pulse on an idle line less than three ticks before a start edge counts as that frame's, `doc/spec.rst` 4.3, margins). Outside it, a probe outside the suite (20-frame back-to-back 8N1 segments, 500 per point, at tick periods of 3.3 and 8 clocks) with a sender fast by 0.5 to 3% and a high glitch under two ticks early in every start bit found segments with frames not as sent: 5 and 6 at +0.5%, 26 and 22 at +0.75%, 96 and 56 at +1%, 209 and 142 at +1.25%, 500 and 498 at +3%; the receiver before this estimate had none up to +0.75% (3.3 clocks) and +1.25% (8 clocks). Such a start edge comes on or before the previous frame's last stop sample, where a frame behind a stop-bit pulse starts too, and the samples follow the glitch's end, up to two ticks late, or more where the glitch covers that stop sample or the tick after it (spec 4.3). With senders 2 or 3% slow, and with every edge displaced by up to one tick at random (1,000 segments at 3.3 and 8 clocks, 300 at 115,200 baud): none.
 - The 8x rate tolerance is lopsided (+3.5% / -5.25%): the vote's middle sample lies 4 to 5 ticks after the bit edge.
 - T3 at OVERSAMPLE 8 is not met at tick periods under two clocks (above about 3.1 Mbaud, ticks on consecutive clocks): a tick in a frame's HUNT->START cycle is not counted (`doc/spec.rst` 4.3), so every sample of that frame comes one tick late, and a random probe outside the suite found pulses under two ticks changing a bit or losing a frame in 14 of 100 20-frame segments at a tick period of 1.3 clocks with a pulse in every second frame. The target's figures are measured at tick periods of 3.3 clocks and more.
 - Records dropped just before a disarm show only in `ovf_o` unless the next record belongs to a frame captured before the disarm (only those are kept in the flush).
@@ -241,7 +241,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 193 minutes, about 97 minutes on a two-core machine: inside the two-hour aim but not well inside it. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 15 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's CPU time is about 144 minutes, about 72 minutes on a two-core machine, measured on eight cores with a layout beside it; no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
