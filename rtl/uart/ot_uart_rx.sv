@@ -252,9 +252,10 @@ module ot_uart_rx
     end
 
     // Where the start edge lies against the previous frame's stop bit,
-    // judged at its first low tick sample: before the last stop sample tick
-    // of a frame past its start bit, only a pulse in the stop bit (or a
-    // sender fast by more than two ticks a frame) puts it there.
+    // judged at its first low tick sample. Before the last stop sample tick
+    // of a frame past its start bit it is a pulse in the stop bit, or the
+    // edge of a sender fast by two ticks a frame or of a frame behind one
+    // placed late.
     assign last_stop_tick = stop_tick && ((state_q == RX_STOP2) || !cfg_i.two_stop);
     assign in_frame = (state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
         (state_q == RX_STOP2);
