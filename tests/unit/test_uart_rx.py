@@ -2000,6 +2000,26 @@ async def run_next_edge_case(dut, stim, label, seed):
     return exp
 
 
+async def run_next_edge_grids(dut, rng, add_frames, name, seed, placed_what, log_bytes=False):
+    """Per tick grid of STOP_GRIDS: a stimulus from grid_stimulus with the
+    frames ``add_frames(stim, period, grid)`` adds, which returns their
+    check_placements cases; run_next_edge_case on it as "``name``, grid"
+    with the seed "``seed``-grid"; at 8x check_placements on those cases,
+    logged as the placements of ``placed_what``; with ``log_bytes`` the
+    bytes of the model's frames logged."""
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases = add_frames(stim, period, grid)
+        label = f"{name}, {grid}"
+        exp = await run_next_edge_case(dut, stim, label, f"{seed}-{grid}")
+        if OS == 8:
+            placed = check_placements(exp, stim, label, cases)
+            dut._log.info("%s: %s placed (offset, est) %s", label, placed_what, placed)
+        if log_bytes:
+            dut._log.info("%s: %s", label, [hex(f.data) for f in exp.frames])
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def stop_pulse_then_data_pulse(dut):
     """cp_rx_next_edge (start edge before S), spec 4.3 and 4.4, target 3:
@@ -2024,21 +2044,17 @@ async def stop_pulse_then_data_pulse(dut):
     # At 16x one tick later: at P = 3.3 no phase of the tick grid puts both
     # pulses under 2P at the distance of the second tick sample.
     data_pulse = (1 if OS == 8 else 2, 3)
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
-        period = (1 << acc_w) / baud_inc
-        stim = grid_stimulus(rng, acc_w, baud_inc)
+
+    def add_frames(stim, period, grid):
         cases = []
         for _ in range(2):
             index, edge, first_low = behind_stop_pulse(stim, period, STOP_PULSE_TO_S, 0xA5,
                                                        {1: data_pulse}, grid, 0x5A)
             cases.append((index, edge, first_low, (0,), None))
             stim.idle(2 * OS)
-        label = f"stop pulse then data pulse, {grid}"
-        exp = await run_next_edge_case(dut, stim, label, f"stop-then-data-{grid}")
-        if OS == 8:
-            placed = check_placements(exp, stim, label, cases)
-            dut._log.info("%s: 0xA5 placed (offset, est) %s", label, placed)
-        dut._log.info("%s: %s", label, [hex(f.data) for f in exp.frames])
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "stop pulse then data pulse",
+                              "stop-then-data", "0xA5", log_bytes=True)
     if OS == 8:
         dut._log.info("cover: cp_rx_next_edge (start edge before S)")
 
@@ -2077,9 +2093,8 @@ async def negative_lead_behind_stop_pulse(dut):
     where spec 4.3 places them with those estimates."""
     rng = random.Random("uart-rx-negative-lead-behind-stop-pulse")
     await start(dut)
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
-        period = (1 << acc_w) / baud_inc
-        stim = grid_stimulus(rng, acc_w, baud_inc)
+
+    def add_frames(stim, period, grid):
         cases = []
         for stop_pulse, data, own, est, offset in NEGATIVE_LEAD_SHAPES:
             align_short_pulses(stim, period, [(0, 9, stop_pulse)] + [
@@ -2094,11 +2109,9 @@ async def negative_lead_behind_stop_pulse(dut):
             stim.start_edges[-1] = stop_fall
             cases.append((len(stim.intended) - 1, stop_fall, first_low, (offset,), (est,)))
             stim.idle(2 * OS)
-        label = f"negative lead behind a stop pulse, {grid}"
-        exp = await run_next_edge_case(dut, stim, label, f"negative-lead-{grid}")
-        if OS == 8:
-            placed = check_placements(exp, stim, label, cases)
-            dut._log.info("%s: frames behind placed (offset, est) %s", label, placed)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "negative lead behind a stop pulse",
+                              "negative-lead", "frames behind")
     if OS == 8:
         dut._log.info("cover: cp_rx_negative_lead (behind a stop pulse), "
                       "cp_rx_next_edge (start edge before S)")
@@ -2137,9 +2150,8 @@ async def start_edge_on_stop_sample(dut):
     8x, the frames behind where spec 4.3 places them with those estimates."""
     rng = random.Random("uart-rx-start-edge-on-stop-sample")
     await start(dut)
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
-        period = (1 << acc_w) / baud_inc
-        stim = grid_stimulus(rng, acc_w, baud_inc)
+
+    def add_frames(stim, period, grid):
         cases = []
         for _ in range(2):
             for stop_pulse, data, own, est in ON_STOP_SAMPLE_SHAPES:
@@ -2147,11 +2159,9 @@ async def start_edge_on_stop_sample(dut):
                                                            grid)
                 cases.append((index, edge, first_low, (0,), (est,)))
                 stim.idle(2 * OS)
-        label = f"start edge on the stop sample, {grid}"
-        exp = await run_next_edge_case(dut, stim, label, f"on-stop-sample-{grid}")
-        if OS == 8:
-            placed = check_placements(exp, stim, label, cases)
-            dut._log.info("%s: frames behind placed (offset, est) %s", label, placed)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "start edge on the stop sample",
+                              "on-stop-sample", "frames behind")
     if OS == 8:
         dut._log.info("cover: cp_rx_next_edge (start edge on S or the tick after it), "
                       "cp_rx_negative_lead (behind a stop pulse)")
@@ -2189,9 +2199,8 @@ async def high_pulse_early_in_start_bit(dut):
     first stop sample tick where spec 4.3 places it."""
     rng = random.Random("uart-rx-high-pulse-early-in-start-bit")
     await start(dut)
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
-        period = (1 << acc_w) / baud_inc
-        stim = grid_stimulus(rng, acc_w, baud_inc)
+
+    def add_frames(stim, period, grid):
         cases = []
         for pulse, on_tick in START_BIT_PULSES:
             align_short_pulses(stim, period, [(0, 0, pulse)])
@@ -2209,11 +2218,9 @@ async def high_pulse_early_in_start_bit(dut):
                                                        rng.getrandbits(8), {0: pulse}, grid)
             cases.append((index, edge, first_low, START_PULSE_OFFSETS, None))
             stim.idle(2 * OS)
-        label = f"high pulse early in the start bit, {grid}"
-        exp = await run_next_edge_case(dut, stim, label, f"start-pulse-{grid}")
-        if OS == 8:
-            placed = check_placements(exp, stim, label, cases)
-            dut._log.info("%s: frames placed (offset, est) %s", label, placed)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "high pulse early in the start bit",
+                              "start-pulse", "frames")
     if OS == 8:
         dut._log.info("cover: cp_rx_next_edge (start edge before S)")
 
@@ -2240,9 +2247,8 @@ async def start_pulse_delays_flip_five_ticks(dut):
     first stop sample tick where spec 4.3 places it."""
     rng = random.Random("uart-rx-start-pulse-delays-flip-five-ticks")
     await start(dut)
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
-        period = (1 << acc_w) / baud_inc
-        stim = grid_stimulus(rng, acc_w, baud_inc)
+
+    def add_frames(stim, period, grid):
         cases = []
         for data in FLIP_FIVE_LATE_FRAMES:
             align_short_pulses(stim, period, [(0, 0, FLIP_FIVE_LATE_PULSE)])
@@ -2250,10 +2256,8 @@ async def start_pulse_delays_flip_five_ticks(dut):
                                                 stim._tick(stim.position), placed=False)
             cases.append((len(stim.intended) - 1, own_edge, first_low, (2,), (5,)))
             stim.idle(2 * OS)
-        label = f"start pulse delays the flip five ticks, {grid}"
-        exp = await run_next_edge_case(dut, stim, label, f"flip-five-late-{grid}")
-        if OS == 8:
-            placed = check_placements(exp, stim, label, cases)
-            dut._log.info("%s: frames placed (offset, est) %s", label, placed)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "start pulse delays the flip five ticks",
+                              "flip-five-late", "frames")
     if OS == 8:
         dut._log.info("cover: cp_rx_next_edge (est 5)")
