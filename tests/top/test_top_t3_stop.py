@@ -75,6 +75,32 @@ def three_tick_run(ticks, index, gap):
     return ticks[index + 1] - ticks[index] == gap and ticks[index + 2] - ticks[index + 1] == gap
 
 
+async def drain_and_read_line(bench, inc_from, starts=None):
+    """Three bit times after the driver's last change, disarm and drain;
+    channel 0's line as recorded and its tick cycles to the end, checked
+    against the model's tick generator; with ``starts`` {byte: the cycle
+    rx_i is first sampled low}, each start edge on the line (high before,
+    low for three cycles) and its first low tick sample. Returns the end
+    cycle, the line, sync by cycle, the tick cycles and {byte: first low
+    tick sample index}."""
+    await ClockCycles(bench.dut.clk_i, round(3 * BIT_CLOCKS))
+    await bench.disarm_and_drain()
+    end_cycle = bench.cycle_now()
+    meta = rx_model.Levels(bench.transitions()[0])
+
+    def sync(cycle):
+        return meta.at(cycle - 1)
+    ticks = tick_cycles(inc_from, end_cycle)
+    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, BAUD_INC)], end_cycle, ACC_W), \
+        "the tick rule of section 3 and the model's tick generator disagree"
+    first_low = {}
+    for byte, begin in (starts or {}).items():
+        assert meta.at(begin - 1) == 1 and all(meta.at(begin + k) == 0 for k in range(3)), \
+            f"frame {byte:#x}: no start edge sampled in cycle {begin}"
+        first_low[byte] = first_low_tick(ticks, begin)
+    return end_cycle, meta, sync, ticks, first_low
+
+
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def t3_top_stop_sample_pulse(dut):
     """0x11 fires the trigger (pattern length 1, mask 0, PULSE mode); then
@@ -120,27 +146,14 @@ async def t3_top_stop_sample_pulse(dut):
         # sync low in cycles t .. t + 2 gap: rx_i sampled low one cycle earlier.
         driver.pulse(0, pulses[data] - 1, samples)
     await driver.run()
-    await ClockCycles(dut.clk_i, round(3 * BIT_CLOCKS))
-    await bench.disarm_and_drain()
-    end_cycle = bench.cycle_now()
+    end_cycle, meta, sync, ticks, first_low = await drain_and_read_line(bench, inc_from, starts)
 
     # The stimulus is the one meant, on the recorded line: the tick samples
     # of sync from four ticks before each case's stop sample tick through it
     # read 1, 1, 0, 0, 0 (at 16x 1, 0, 0, 0, 1), sync is low on exactly the
     # pulse's samples from the first of those ticks to the stop sample tick,
     # and the three low ticks are t, t + P, t + 2P.
-    meta = rx_model.Levels(bench.transitions()[0])
-
-    def sync(cycle):
-        return meta.at(cycle - 1)
-    ticks = tick_cycles(inc_from, end_cycle)
-    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, BAUD_INC)], end_cycle, ACC_W), \
-        "the tick rule of section 3 and the model's tick generator disagree"
-    stop_ticks = {}
-    for data, start in starts.items():
-        assert meta.at(start - 1) == 1 and all(meta.at(start + k) == 0 for k in range(3)), \
-            f"frame {data:#x}: no start edge sampled in cycle {start}"
-        stop_ticks[data] = ticks[first_low_tick(ticks, start) + STOP_TICK]
+    stop_ticks = {data: ticks[first_low[data] + STOP_TICK] for data in starts}
     for data, t in pulses.items():
         stop = ticks.index(stop_ticks[data])
         votes = [sync(ticks[k]) for k in range(stop - 4, stop + 1)]
@@ -331,27 +344,13 @@ async def pulse_behind_stop_pulse(dut, name, two_stop, position):
         # one cycle earlier.
         driver.pulse(0, pulse_first - 1, samples)
     await driver.run()
-    await ClockCycles(dut.clk_i, round(3 * BIT_CLOCKS))
-    await bench.disarm_and_drain()
-    end_cycle = bench.cycle_now()
+    end_cycle, meta, sync, ticks, first_low = await drain_and_read_line(bench, inc_from, starts)
 
     # The stimulus is the one meant, on the recorded line: sync through 0x5A's
     # last stop sample tick reads 1, 1, 0, 0, 0 on its last five tick samples,
     # 0xA5's start edge follows that stop bit at once, and in each pulsed bit
     # sync leaves the bit's level on exactly the pulse's samples, on three
     # ticks t, t + P, t + 2P at the places planned.
-    meta = rx_model.Levels(bench.transitions()[0])
-
-    def sync(cycle):
-        return meta.at(cycle - 1)
-    ticks = tick_cycles(inc_from, end_cycle)
-    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, BAUD_INC)], end_cycle, ACC_W), \
-        "the tick rule of section 3 and the model's tick generator disagree"
-    first_low = {}
-    for byte, begin in starts.items():
-        assert meta.at(begin - 1) == 1 and all(meta.at(begin + k) == 0 for k in range(3)), \
-            f"frame {byte:#x}: no start edge sampled in cycle {begin}"
-        first_low[byte] = first_low_tick(ticks, begin)
     stop = first_low[data] + last_stop
     votes = [sync(ticks[k]) for k in range(stop - 4, stop + 1)]
     assert votes == [1, 1, 0, 0, 0], f"frame {data:#x}: last stop votes of sync {votes}"
@@ -490,9 +489,7 @@ async def t3_top_behind_stop_pulse_capture_cycles(dut):
         driver.pulse(0, sample_cycle(first), clocks)
     await driver.run()
     assert bench.arm_log[-1] == (arm_cycle, 1)
-    await ClockCycles(dut.clk_i, round(3 * BIT_CLOCKS))
-    await bench.disarm_and_drain()
-    end_cycle = bench.cycle_now()
+    end_cycle, meta, _, ticks, _ = await drain_and_read_line(bench, inc_from)
 
     # The stimulus is the capture's, on the recorded line: rx_i off the level
     # of 0x5A's stop bit and of 0xA5's data bit 0 on exactly the pulses'
@@ -501,10 +498,6 @@ async def t3_top_behind_stop_pulse_capture_cycles(dut):
     # clock sample beyond them; one or two tick samples between it and 0xA5's
     # start edge see the line high, fewer than the three that open the edge
     # lock, so the stop pulse's edge is 0xA5's start edge (spec 4.4).
-    meta = rx_model.Levels(bench.transitions()[0])
-    ticks = tick_cycles(inc_from, end_cycle)
-    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, BAUD_INC)], end_cycle, ACC_W), \
-        "the tick rule of section 3 and the model's tick generator disagree"
     for byte, begin in starts.items():
         assert meta.at(begin - 1) == 1 and meta.at(begin) == 0, \
             f"frame {byte:#x}: no start edge sampled at timestamp {stamps[byte]}"
