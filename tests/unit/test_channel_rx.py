@@ -1255,6 +1255,28 @@ def t3_stop_pulses(sync_edges, samples, stops, placed, length, pulses_by, three_
     return pulses
 
 
+async def t3_stop_start(dut, rate, lengths, repeats):
+    """The channel bench of the stop sweep at ``rate``, started with 8N1 and
+    the framing and break triggers on, and the sweep's (placement, pulse
+    length) combinations in the order sent. Returns the bench, the cfg_for
+    settings other than two_stop, the tick grid, the tick period P,
+    ceil(2P), the bit time in ps and the combinations."""
+    increment = t3_increment(rate)
+    period = (1 << ACC_W_PARAM) / increment
+    limit = math.ceil(2 * period)
+    bench = ChannelBench(dut)
+    await bench.start()
+    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
+    await bench.apply(cfg_for(two_stop=0, **settings))
+    grid = TickGrid(bench.adopts[-1], increment)
+    bit_ps = OS * period * PERIOD_PS
+    combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
+    if limit in lengths:
+        combos += [("three", limit)] * T3_STOP_THREE_REPEATS
+    combos *= repeats
+    return bench, settings, grid, period, limit, bit_ps, combos
+
+
 async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
     """8N1, then 8N2 frames at the nominal rate, one per (placement, pulse
     length) combination (T3_STOP_PLACEMENTS for each length, then "three"
@@ -1269,21 +1291,10 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
     gives one record, with data, framing error, break and trigger as sent,
     and every frame and hit is as the model gives it."""
     rng = random.Random(seed)
-    increment = t3_increment(rate)
-    period = (1 << ACC_W_PARAM) / increment
-    limit = math.ceil(2 * period)
+    bench, settings, grid, period, limit, bit_ps, combos = await t3_stop_start(
+        dut, rate, lengths, repeats)
     assert math.floor(2 * period) + 1 == limit, \
         f"2P = {2 * period}: no pulse under 2P covers three tick samples"
-    bench = ChannelBench(dut)
-    await bench.start()
-    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
-    await bench.apply(cfg_for(two_stop=0, **settings))
-    grid = TickGrid(bench.adopts[-1], increment)
-    bit_ps = OS * period * PERIOD_PS
-    combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
-    if limit in lengths:
-        combos += [("three", limit)] * T3_STOP_THREE_REPEATS
-    combos *= repeats
     sent, starts, stop_ticks, expected, described = [], [], [], [], []
     pulses_by = {}              # (stop 1 or 2, pulse level) -> pulses
     three_by = {}               # the same for pulses on exactly the three tick samples
@@ -1528,19 +1539,8 @@ async def t3_stop_behind(dut, rate, lengths, repeats, seed):
     own start edge, at 8x one tick earlier where spec 4.3's base edge is
     one tick before it (t3_behind_shift)."""
     rng = random.Random(seed)
-    increment = t3_increment(rate)
-    period = (1 << ACC_W_PARAM) / increment
-    limit = math.ceil(2 * period)
-    bench = ChannelBench(dut)
-    await bench.start()
-    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
-    await bench.apply(cfg_for(two_stop=0, **settings))
-    grid = TickGrid(bench.adopts[-1], increment)
-    bit_ps = OS * period * PERIOD_PS
-    combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
-    if limit in lengths:
-        combos += [("three", limit)] * T3_STOP_THREE_REPEATS
-    combos *= repeats
+    bench, settings, grid, period, limit, bit_ps, combos = await t3_stop_start(
+        dut, rate, lengths, repeats)
     sent, starts, stop_ticks, described = [], [], [], []
     pulses_by, three_by = {}, {}        # stop pulses of the first frames, as in the sweep
     kinds_by, kinds_three, positions_by = {}, {}, {}
