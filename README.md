@@ -61,11 +61,11 @@ then runs the test command:
 
 Measured once in a fresh clone with an empty HOME on this project's
 8-core machine, with a layout running beside it on four of the cores:
-`.ci/run` passed in 24 min 9 s of wall time and 144 minutes of CPU time
-(8,089 s user + 522 s system, by `/usr/bin/time`), most of it `make test`
+`.ci/run` passed in 23 min 11 s of wall time and 140 minutes of CPU time
+(7,917 s user + 481 s system, by `/usr/bin/time`), most of it `make test`
 (572 cases passed, no known failure listed); `make coverage` took
 seconds (it merged the data `make test` wrote). On a two-core machine that
-CPU time is about 72 minutes of wall time if both cores stay busy; a run on
+CPU time is about 70 minutes of wall time if both cores stay busy; a run on
 two cores was not made. The tests of
 `tests/dht` and `tests/a429` are not in the suite (known issues).
 
@@ -205,7 +205,7 @@ The integrator's obligations are in the spec, section 1.4.
 | coverage | 90% of lines and branches, every test-plan point | 1,029/1,029 lines and 450/450 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 74 test-plan points hit | `make coverage` |
 | formal | key control properties proved | odeon_trig's and the shared units: 48 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 27 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (208 diodes inserted); worst setup slack +2.07 ns (slow corner, 20 ns period; the path from `arm_i` through three of the hold buffers its 0 ns minimum delay needs, the time-base clear, a channel's strobe and hit, into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,517 hold buffers inserted (3,515 at the clock tree; the ports' 0 ns minimum delays); 301,437 um^2 of cells after synthesis, 379,688 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, on this RTL and constraints, at the default parameters, so OVERSAMPLE 16) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (208 diodes inserted); worst setup slack +2.07 ns (slow corner, 20 ns period; the path from `arm_i` through three of the hold buffers its 0 ns minimum delay needs, the time-base clear, a channel's strobe and hit, into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,517 hold buffers inserted (3,515 at the clock tree; the ports' 0 ns minimum delays); 301,437 um^2 of cells after synthesis, 379,688 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, on these constraints and on this RTL but for one comment in the receiver's OVERSAMPLE 8 branch; `make synth` of this RTL gives the same netlist but for its source-line attributes) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
@@ -241,7 +241,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 144 minutes, about 72 minutes on a two-core machine, measured on eight cores with a layout beside it; no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's CPU time is about 140 minutes, about 70 minutes on a two-core machine, measured on eight cores with a layout beside it; no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
