@@ -75,6 +75,22 @@ def three_tick_run(ticks, index, gap):
     return ticks[index + 1] - ticks[index] == gap and ticks[index + 2] - ticks[index + 1] == gap
 
 
+async def configure_channel0(bench, two_stop=0):
+    """Channel 0 enabled at BAUD_INC, 8 data bits, no parity, ``two_stop``,
+    pattern length 1 with mask 0 (every good frame a hit); the others off;
+    pre_depth 1, PULSE mode, the ring cleared; applied. Returns the global
+    settings and the first cycle that uses the increment: applied in cycle
+    a, adopted in a + 1 at an idle point, used from a + 2 on (spec 2.3)."""
+    ch0 = ChCfg(enable=1, baud_inc=BAUD_INC, data_bits=DATA_BITS, parity=PAR_NONE,
+                two_stop=two_stop, pat_len=1, pat_byte=[0, 0, 0, 0], pat_mask=[0, 0, 0, 0])
+    chans = [ch0] + [ChCfg() for _ in range(N_CH - 1)]
+    glb = GlbCfg(ring_base=RING_BASE, ring_size=RING_BYTES, pre_depth=1, trig_mode=TRIG_PULSE,
+                 flush_timeout=0)
+    bench.clear_memory(glb.ring_base, glb.ring_size)
+    await bench.apply(chans, glb)
+    return glb, bench.apply_log[-1][0] + 2
+
+
 async def drain_and_read_line(bench, inc_from, starts=None):
     """Three bit times after the driver's last change, disarm and drain;
     channel 0's line as recorded and its tick cycles to the end, checked
@@ -114,16 +130,7 @@ async def t3_top_stop_sample_pulse(dut):
     samples = math.ceil(2 * TICK_CLOCKS)
     gap = samples // 2
     assert 2 * gap + 1 == samples and samples > 2 * TICK_CLOCKS > samples - 1
-    ch0 = ChCfg(enable=1, baud_inc=BAUD_INC, data_bits=DATA_BITS, parity=PAR_NONE, two_stop=0,
-                pat_len=1, pat_byte=[0, 0, 0, 0], pat_mask=[0, 0, 0, 0])
-    chans = [ch0] + [ChCfg() for _ in range(N_CH - 1)]
-    glb = GlbCfg(ring_base=RING_BASE, ring_size=RING_BYTES, pre_depth=1, trig_mode=TRIG_PULSE,
-                 flush_timeout=0)
-    bench.clear_memory(glb.ring_base, glb.ring_size)
-    await bench.apply(chans, glb)
-    # Applied in cycle a, adopted in a + 1 at an idle point, the increment
-    # used from a + 2 on (spec 2.3).
-    inc_from = bench.apply_log[-1][0] + 2
+    glb, inc_from = await configure_channel0(bench)
     await ClockCycles(dut.clk_i, 40)
     await bench.set_arm(1)
 
@@ -300,14 +307,7 @@ async def pulse_behind_stop_pulse(dut, name, two_stop, position):
     samples = math.ceil(2 * TICK_CLOCKS)
     gap = samples // 2
     assert 2 * gap + 1 == samples and samples > 2 * TICK_CLOCKS > samples - 1
-    ch0 = ChCfg(enable=1, baud_inc=BAUD_INC, data_bits=DATA_BITS, parity=PAR_NONE,
-                two_stop=two_stop, pat_len=1, pat_byte=[0, 0, 0, 0], pat_mask=[0, 0, 0, 0])
-    chans = [ch0] + [ChCfg() for _ in range(N_CH - 1)]
-    glb = GlbCfg(ring_base=RING_BASE, ring_size=RING_BYTES, pre_depth=1, trig_mode=TRIG_PULSE,
-                 flush_timeout=0)
-    bench.clear_memory(glb.ring_base, glb.ring_size)
-    await bench.apply(chans, glb)
-    inc_from = bench.apply_log[-1][0] + 2
+    glb, inc_from = await configure_channel0(bench, two_stop)
     await ClockCycles(dut.clk_i, 40)
     await bench.set_arm(1)
     arm_cycle = bench.arm_log[-1][0]
@@ -465,14 +465,7 @@ async def t3_top_behind_stop_pulse_capture_cycles(dut):
     await bench.start()
     samples = math.ceil(2 * TICK_CLOCKS)
     assert capture["stop_pulse"][1] == capture["data_pulse"][1] == samples
-    ch0 = ChCfg(enable=1, baud_inc=BAUD_INC, data_bits=DATA_BITS, parity=PAR_NONE, two_stop=0,
-                pat_len=1, pat_byte=[0, 0, 0, 0], pat_mask=[0, 0, 0, 0])
-    chans = [ch0] + [ChCfg() for _ in range(N_CH - 1)]
-    glb = GlbCfg(ring_base=RING_BASE, ring_size=RING_BYTES, pre_depth=1, trig_mode=TRIG_PULSE,
-                 flush_timeout=0)
-    bench.clear_memory(glb.ring_base, glb.ring_size)
-    await bench.apply(chans, glb)
-    inc_from = bench.apply_log[-1][0] + 2
+    glb, inc_from = await configure_channel0(bench)
     arm_cycle = capture_arm_cycle(inc_from, bench.cycle_now() + 40, capture)
 
     def sample_cycle(stamp):
