@@ -219,8 +219,9 @@ temp_lo_thr     17    0       signed, 0.1 degree C: temperature below it hits
 
 **Clamp.** Applied when a channel's part is adopted, so the active copy holds
 usable values only: every one of ``start_min`` to ``tmo`` that is 0 is
-replaced by its default for the active ``fmt`` (table of section 4.2); every
-other field and every non-zero value is copied as it is. A window whose
+replaced by its default for the ``fmt`` of the copy adopted (table of
+section 4.2); every other field and every non-zero value is copied as it
+is. A window whose
 minimum is above its maximum is not corrected: every pulse of that kind is
 then out of its window (section 9).
 

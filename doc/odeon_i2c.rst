@@ -684,11 +684,13 @@ a 10-bit read is that, then Sr and the prefix alone with R/W 1: ADDR10_RD,
 which **names the last 10-bit address**: its record holds a9..a0 (``a98``
 and ``byte``) of the last acknowledged ADDR10_LO of this bus-busy period,
 whose high bits the prefix repeats (the I2C-bus specification keeps that
-slave addressed until a STOP or a different address; a NACKed second byte
-addressed no slave, so it names nothing and ends the context). A read
-prefix with no such address is ADDR10_HI with rw 1. A 7-bit address, a
-general call, a START byte or an Hs-mode master code ends the 10-bit
-context, as does a STOP or a timeout. The general call (first byte 0x00),
+slave addressed until a STOP: a slave that a 10-bit write addressed answers
+a later read prefix with its high bits after a repeated START; a NACKed
+second byte addressed no slave, so it names nothing and ends the context).
+A read prefix with no such address is ADDR10_HI with rw 1. A 7-bit address,
+a general call, a START byte or an Hs-mode master code ends the 10-bit
+context, as does a STOP or a timeout; a read prefix with other high bits
+does not end it (ADDR10_HI, rw 1). The general call (first byte 0x00),
 the START byte (0x01, which no device acknowledges) and the Hs-mode master
 codes (0000 1XXX, section 5.3.2 of UM10204: never acknowledged by design,
 XXX naming the master) are named as kinds of their own; every other
