@@ -47,6 +47,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # tests/dht and tests/a429 are not in the suite yet: their target benches
 # need far more simulation time than CI has (README, known issues).
 TEST_DIRS = [ROOT / "tests" / folder for folder in ("unit", "top", "spi", "i2c")]
+# Single test files of those folders that are in the suite: short ones,
+# none of the target measurements.
+TEST_FILES = [ROOT / "tests" / "dht" / name for name in ("test_dht_line_filter.py",
+                                                      "test_dht_lone_pulse.py")]
 KNOWN = ROOT / "tests" / "known_failures.txt"
 # OT_BUILD_DIR moves the builds, so that several checkouts or runs can share a machine.
 BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "test"
@@ -115,13 +119,13 @@ def jobs(filters):
     """(path, variant, name) of the jobs whose name contains a filter; a
     filter JOB::CASE[,CASE] names whole jobs and runs only those cases."""
     found = []
-    for test_dir in TEST_DIRS:
-        for path in sorted(test_dir.glob("test_*.py")):
-            build = read_build(path)
-            for variant in build.get("variants", [{"name": "default"}]):
-                name = f"{path.stem}:{variant['name']}"
-                if not filters or any(f.partition("::")[0] in name for f in filters):
-                    found.append((path, variant["name"], name))
+    paths = [path for test_dir in TEST_DIRS for path in sorted(test_dir.glob("test_*.py"))]
+    for path in paths + TEST_FILES:
+        build = read_build(path)
+        for variant in build.get("variants", [{"name": "default"}]):
+            name = f"{path.stem}:{variant['name']}"
+            if not filters or any(f.partition("::")[0] in name for f in filters):
+                found.append((path, variant["name"], name))
     return found
 
 

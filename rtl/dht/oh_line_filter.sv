@@ -39,11 +39,16 @@ module oh_line_filter #(
   assign line_o = out_q;
 
 `ifndef SYNTHESIS
-  // Reference: how long the input has differed from the output, and how
-  // long the output has held its level, each counted independently.
+  // Reference: how many consecutive cycles the input has differed from the
+  // output's present level, and how long the output has held that level,
+  // each counted independently. The run starts from zero in the cycle in
+  // which the output takes a new level: an input already back at the old
+  // level there differs from the new one only from that cycle on.
   logic [CntW:0] sva_diff_run_q;
+  logic [CntW:0] sva_diff_run;
   logic [CntW:0] sva_hold_q;
   logic          sva_prev_out_q;
+  assign sva_diff_run = (out_q != sva_prev_out_q) ? '0 : sva_diff_run_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sva_diff_run_q <= '0;
@@ -53,8 +58,8 @@ module oh_line_filter #(
       sva_prev_out_q <= out_q;
       if (line_i == out_q) begin
         sva_diff_run_q <= '0;
-      end else if (!(&sva_diff_run_q)) begin
-        sva_diff_run_q <= sva_diff_run_q + 1'b1;
+      end else if (!(&sva_diff_run)) begin
+        sva_diff_run_q <= sva_diff_run + 1'b1;
       end
       if (out_q != sva_prev_out_q) begin
         sva_hold_q <= (CntW + 1)'(1);
@@ -66,7 +71,7 @@ module oh_line_filter #(
   // The output takes a level only after the input showed it for LEN cycles
   // in a row, and only the input's own level; so every output level lasts
   // at least LEN cycles.
-  `OT_ASSERT(a_pass_after_len, (out_q != sva_prev_out_q) |-> ($past(sva_diff_run_q)
+  `OT_ASSERT(a_pass_after_len, (out_q != sva_prev_out_q) |-> ($past(sva_diff_run)
                                == (CntW + 1)'(LEN - 1)) && (out_q == $past(line_i)))
   `OT_ASSERT(a_min_level, (out_q != sva_prev_out_q) |-> (sva_hold_q >= (CntW + 1)'(LEN)))
 `endif
