@@ -121,12 +121,17 @@ synth:
 # finds every limit of flow/$(BLOCK)/rules-base.json met in the final
 # results; a missing metric or rules file fails it too. Three sub-makes, not
 # the stock metadata target, so that under make -j the check never reads the
-# metadata before it is written.
+# metadata before it is written. For odeon_spi it then reports the four line
+# paths at both corners (flow/spi/line_paths.tcl, its report line_paths.rpt in
+# build/pnr/reports/sky130hd/odeon_spi/base).
 pnr:
 	mkdir -p build/pnr
 	$(ORFS_MAKE)
 	$(ORFS_MAKE) metadata-generate
 	$(ORFS_MAKE) metadata-check
+ifeq ($(BLOCK),spi)
+	$(ORFS_MAKE) run RUN_SCRIPT=$(CURDIR)/flow/spi/line_paths.tcl RUN_LOG_NAME_STEM=line_paths
+endif
 
 # Gate-level checks of the synthesized netlist of the block BLOCK names (uart
 # or spi) in Icarus (outside CI): X from reset, smoke test.

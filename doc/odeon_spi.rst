@@ -725,10 +725,26 @@ when ``filter_len`` changes at or just after the arm.
 Terms: T the clock period (20 ns); H the shortest SCLK phase (high or low)
 at the pins; d the delay from a launch edge of SCLK to the data change on
 MOSI or MISO at the pins (negative: the data changes first); m = 2 ns, the
-allowance for the synchronizer's sampling window and clock jitter. A line
-change is seen by the first clock edge after it, or, when it comes less than
-m before that edge, possibly only by the next one: a change at least m
-before a clock edge is always seen by that edge.
+allowance for the synchronizer's sampling window, clock jitter and the
+spread of the four line paths inside the block (below). A line change is
+seen by the first clock edge after it, or, when it comes less than m before
+that edge, possibly only by the next one: a change at least m before a clock
+edge is always seen by that edge.
+
+**Line paths.** Each line reaches the first flop of its synchronizer over its
+own path inside the block, and the clock reaches that flop over the clock
+tree; the line's path delay less the clock's is its sampling offset. Of m,
+0.5 ns is clock jitter (0.25 ns either way, the clock uncertainty of the
+layout constraints) and up to 0.2 ns the flop's sampling window, its setup
+plus hold time (about 0.15 ns for sky130hd's ``dfstp_1`` at the slow corner,
+0.03 ns at the fast), leaving 1.3 ns for the spread of the four offsets.
+The layout constraints (``flow/spi/constraint.sdc``) check the three
+together: at the slow and the fast corner, every line's offset plus the
+flop's setup time and the jitter, and its offset less the hold time and the
+jitter, lie inside one band of m, so that the four lines' sampling windows
+at the pins, jitter included, fit in m. One band serves both corners, so it
+also holds the offsets' shift from one corner to the other, mostly the clock
+tree's; ``make pnr BLOCK=spi`` fails when a line leaves it.
 
 **Data.** All four lines pass the same synchronizer and filter, so the data
 bit is the data line as sampled by the same clock edge that first sampled

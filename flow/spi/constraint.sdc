@@ -15,6 +15,22 @@ set sync_inputs [delete_from_list [all_inputs] [concat [get_ports clk_i] $line_i
 # minimum figure would describe no real driver.
 set_input_delay $io_delay -clock clk $line_inputs
 
+# The decoder takes each data bit from the clock edge that first sees SCLK at
+# its new level (doc/odeon_spi.rst section 8), so the four lines must reach
+# their synchronizer's first flops alike: how far apart they arrive there is
+# part of that section's sampling allowance m = 2 ns. A path delay check from
+# an input port counts the input delay and the capturing flop's clock
+# latency, setup or hold time and clock uncertainty, so the two below hold
+# each line's sampling window at that flop, jitter included, inside one band
+# of m at both corners: the lines' spread, their flops' windows and the
+# jitter fit in m together. The band sits where the clock tree puts the
+# lines: the clock reaches those flops about 0.8 ns (fast) to 1.9 ns (slow)
+# after its pin, each line 0.2 to 0.6 ns after its own.
+set line_band_early -2.1
+set line_band_late -0.1
+set_max_delay [expr {$io_delay + $line_band_late}] -from $line_inputs
+set_min_delay [expr {$io_delay + $line_band_early}] -from $line_inputs
+
 # The synchronous inputs (rst_ni's synchronous release, cfg_i, cfg_apply_i,
 # arm_i, axi_rsp_i) are launched by clk_i flops outside the block. Their
 # earliest change after the edge is the driving flop's minimum clock-to-q less

@@ -164,6 +164,9 @@ and those of `tests/a429` are not (known issues).
   results show no detailed-route DRC violation and a worst setup and hold
   slack of at least 0 over the slow and fast corners; a missing figure or
   rules file fails it too, and the flow itself stops on an unrouted net.
+  For `spi` it then reports the four line paths, pin to first synchronizer
+  flop, at both corners (`flow/spi/line_paths.tcl`, into
+  `build/pnr/reports/sky130hd/odeon_spi/base/line_paths.rpt`).
   `make synth` stops after synthesis.
 * `make netlist` (not part of CI, after `make pnr` or `make synth` of the
   same `BLOCK`, `uart` or `spi`): the synthesized netlist in Icarus with the
@@ -211,12 +214,12 @@ The integrator's obligations are in the spec, section 1.4.
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
 | clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (208 diodes inserted); worst setup slack +2.07 ns (slow corner, 20 ns period; the path from `arm_i` through three of the hold buffers its 0 ns minimum delay needs, the time-base clear, a channel's strobe and hit, into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,517 hold buffers inserted (3,515 at the clock tree; the ports' 0 ns minimum delays); 301,437 um^2 of cells after synthesis, 379,688 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, on these constraints and on this RTL but for one comment in the receiver's OVERSAMPLE 8 branch; `make synth` of this RTL gives the same netlist but for its source-line attributes) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
-| SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode | `make test` (`test_spi_s1`) |
+| SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode; in the layout, the line paths from pin to first synchronizer flop (SCLK / CS / MOSI / MISO, late paths): slow corner data 0.56 / 0.44 / 0.57 / 0.50 ns, clock 1.88 / 1.85 / 1.87 / 1.87 ns, offset -1.31 / -1.41 / -1.30 / -1.37 ns, spread 0.11 ns with the early paths; fast corner data 0.22 / 0.16 / 0.22 / 0.18 ns, clock 0.77 / 0.76 / 0.76 / 0.76 ns, offset -0.55 / -0.60 / -0.55 / -0.58 ns, spread 0.05 ns; inside the 2 ns band of m that the constraints check (`doc/odeon_spi.rst` 8) with 0.16 ns to spare at the late end (fast corner) and 0.46 ns at the early end (slow corner) | `make test` (`test_spi_s1`); the line paths `make pnr BLOCK=spi` (its `line_paths.rpt`, on the layout of the SPI clock row) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
 | SPI coverage | 90% of lines and branches, every test-plan point | 849/853 lines (99.5%) and 339/345 branches (98.3%) of the `odeon_spi` units, shared ones included, no exclusion; all 46 test-plan points hit | `make coverage` |
 | SPI formal | (as above) | 42 properties (and 17 lemmas) of the SPI units proved unbounded, among them timestamp order of consecutive words for every input; 25 cover points reached (`doc/odeon_spi.rst` 10.1) | `make formal` |
 | SPI mutants | 30 one-line faults on its own units, drawn once, half control | 29 of 30 caught by their tests, 1 (a default assignment every field of which is then set) proved equivalent by eqy; 15 in control logic; none waived | `make mutants` (`tests/mutants/mutants_spi.md`) |
-| SPI clock | 50 MHz on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (66 diodes inserted); worst setup slack +4.03 ns (slow corner, 20 ns period), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 2,458 hold buffers inserted at the clock tree (the ports' 0 ns minimum delays); 242,506 um^2 of cells after synthesis, 304,553 um^2 placed at 42% utilization | `make pnr BLOCK=spi` (run once, outside CI, on this RTL and constraints) |
+| SPI clock | 50 MHz on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports and the four line paths held to one 2 ns band (`doc/odeon_spi.rst` 8), the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (36 diodes inserted); worst setup slack +0.16 ns (fast corner, MOSI's line-path bound; +0.80 ns at the slow corner on the same bound, +4.16 ns on the clocked paths of the 20 ns period), worst hold slack +0.12 ns (fast corner; +0.46 ns at the slow corner, CS's line-path bound), no setup or hold violation; 2,465 hold buffers inserted (2,462 at the clock tree, 3 after global routing; the ports' 0 ns minimum delays); 242,506 um^2 of cells after synthesis, 304,396 um^2 after routing at 42% utilization | `make pnr BLOCK=spi` (run once, outside CI, on this RTL and constraints) |
 | SPI netlist | as odeon_trig's | 24 output fields in reset and 64 cycles after release: 1,560 checks, none X or Z; the smoke test's 24 records (19 words, 4 pre-trigger) match the model | `make netlist BLOCK=spi` (after that `make pnr BLOCK=spi`) |
 | I2C I1 | zero decode errors over 2,000 random transactions per speed mode at the I2C-bus specification's minimum timings, hold time 0, SDA from one clock before to one after the SCL fall, random stretching, filter at its default | 0 errors in 2,000 transactions in each of Standard-mode, Fast-mode and Fast-mode Plus; memory equals the model and sigrok-cli's decoder agrees on every condition and byte | `make test` (`test_i2c_i1` variants `fmp`, `fm_a`, `fm_b`, `sm_a` to `sm_d`) |
 | I2C I2 | spikes up to 50 ns on either line never change a bit or make or hide a condition | 0 errors in 1,000 Fast-mode Plus and 500 Fast-mode transactions with three spikes of up to 50 ns each | `make test` (`test_i2c_i2` variants `fmp`, `fm`) |
