@@ -364,6 +364,13 @@ ticks from either edge, absorbs that; at OVERSAMPLE = 8 it would not, and the
 receiver takes its bit values from the synchronized line instead (section
 4.3, "Sampling at OVERSAMPLE = 8").
 
+**Set.** At OVERSAMPLE = 8 the receiver can set the filter to the high
+level (``set``, section 4.3, STOP1): in a cycle with ``set`` the decided
+state is ``cnt = 3``, ``line_q = 1`` and no waiting flip, in place of the
+rules above, and this cycle's tick, if any, steps the count from there.
+The output in that cycle is unchanged; from the next it is 1. At
+OVERSAMPLE = 16 ``set`` is 0.
+
 4.3 Receiver (``ot_uart_rx``)
 ----------------------------
 
@@ -444,19 +451,26 @@ STOP1
   * parity error as above, and not a break.
 
   Then, from the strobe cycle: break → BREAK_WAIT; else if ``two_stop`` →
-  STOP2; else the frame is complete → HUNT if ``s == 1`` and ``line`` is 1,
-  LINE_WAIT otherwise (at OS = 8 the vote can read a stop bit high while a
-  pulse still delays the filter's rise; hunting then would start on that
-  low level). ``tcnt`` is 0 after the strobe cycle, except that a tick in an
-  OS = 8 strobe cycle that goes to STOP2 counts (``tcnt <= 1``): the second
-  stop sample stays one bit after the first.
+  STOP2; else the frame is complete → HUNT if ``s == 1``, LINE_WAIT
+  otherwise. At OS = 8 the vote can read the last stop bit high while the
+  filter has not passed its high level: after a 0 bit, a pulse under two
+  ticks in the stop bit leaves the count short of 3 at the decision (in a
+  stop bit of seven tick samples it never reaches 3). A completion with
+  ``s == 1`` and ``line == 0`` therefore **sets** the filter (section 4.2)
+  and clears the edge lock (section 4.4): the receiver hunts on a high
+  line, and the next start edge is taken and flips the filter like any
+  other. It does so also for a frame that is dropped (section 4.4), as
+  the receiver still follows the line. ``tcnt`` is 0 after the strobe cycle, except that
+  a tick in an OS = 8 strobe cycle that goes to STOP2 counts (``tcnt <=
+  1``): the second stop sample stays one bit after the first.
 
 STOP2
   On a tick with ``tcnt == OS-1``: the **second stop sample tick**, ``tcnt
   <= 0``. Its sample ``s`` is decided as the first one's, in that cycle at
   OS = 16 and in the next at OS = 8 (the second stop's decision cycle):
   ``s == 0`` sets the framing error; the frame is complete → HUNT if ``s ==
-  1`` and ``line`` is 1, LINE_WAIT otherwise; ``tcnt`` is 0 after it.
+  1`` (at OS = 8 with the set of STOP1 when ``line == 0``), LINE_WAIT
+  otherwise; ``tcnt`` is 0 after it.
 
 LINE_WAIT
   ``tcnt <= 0``; in the first cycle with ``line == 1`` go to HUNT (enabled
@@ -498,38 +512,50 @@ the HUNT→START cycle (reset values in brackets):
 * ``phist[3:0]`` (``4'b1111``): for each of them the clock sample before
   it, ``sync_prev`` at its tick (section 4.4). On a tick: ``phist <=
   {phist[2:0], sync_prev}``.
+* ``nhist[1:0]`` (``2'b11``): the clock samples after ``hist[1]`` and
+  ``hist[0]``, ``sync`` in the cycle after each one's tick. ``n0``, the
+  clock sample after ``hist[0]``, is this cycle's ``sync`` where the
+  previous cycle had a tick, else ``nhist[0]``. In a cycle after a tick,
+  ``nhist[0] <= sync``; on a tick, ``nhist[1] <= n0``.
 * ``age`` (3 bits, 7): ticks since the raw start edge, saturating at 7. On a
-  tick: ``age <= 0`` if ``sync == 0`` and the edge register of section 4.4
-  has loaded since the last such reset, in this cycle or before (the first
-  low tick sample at or after the start edge), else ``age <= min(age + 1,
-  7)``. ``edge_new`` (reset 0) holds that the edge register has loaded and
-  no tick has taken it yet.
+  tick: ``age <= 0`` if the edge register of section 4.4 has loaded since
+  the last such reset, in this cycle or before (the start edge's first
+  tick, whatever it samples), else ``age <= min(age + 1, 7)``.
+  ``edge_new`` (reset 0) holds that the edge register has loaded and no
+  tick has taken it yet.
 * ``next_age`` (3 bits, 7): ticks since the *next edge*, the first falling
   edge of ``sync`` after the start edge that comes in a cycle with ``line
   == 1`` while the edge register is locked (section 4.4); saturating at 7.
-  On a tick: ``next_age <= 0`` when ``age`` resets, and when ``sync == 0``
-  with ``next_wait`` set and such an edge in this cycle or pending
-  (``next_new``); then ``next_wait`` clears. Else ``next_age <= min(next_age
-  + 1, 7)``. ``next_wait`` (reset 0) sets when the edge register loads,
+  On a tick: ``next_age <= 0`` when ``age`` resets, and when ``next_wait``
+  is set and such an edge came in this cycle or is pending (``next_new``):
+  the next edge's first tick, whatever it samples; then ``next_wait``
+  clears. Else ``next_age <= min(next_age + 1, 7)``. ``next_wait`` (reset 0) sets when the edge register loads,
   also in a cycle whose tick takes a pending next edge; ``next_new`` (reset
   0) sets on such an edge while ``next_wait`` is set and clears when a tick
   takes it or the register loads. Without a next edge ``next_age == age``.
+* ``shift`` (2 bits, 0): ``bound - est`` (below) of the frame, taken in its
+  HUNT→START cycle: the ticks by which its samples lie after its bound
+  edge *Z* (below; at most 2).
 * ``edge_in_frame``, ``edge_at_stop`` (reset 0): where the start edge lies,
   decided on the tick that resets ``age`` (both clear when the register
-  loads without that tick). With *S* the frame's last stop sample tick (the
-  first stop's with one stop bit, the second's with two): ``edge_at_stop``
-  if that tick is *S* or the first tick after *S*; else ``edge_in_frame`` if
-  the receiver is in DATA, PARITY, STOP1 or STOP2, i.e. before *S*.
+  loads without that tick). *S* is the previous frame's **stop reference
+  tick**: the tick of its last stop bit (the first stop's with one stop
+  bit, the second's with two) on which ``tcnt == 7 - shift``, its last
+  stop sample tick as it would lie for the frame placed at *Z*.
+  ``edge_at_stop`` if the tick is *S* or the first tick after *S*; else
+  ``edge_in_frame`` if the receiver is in DATA, PARITY, STOP1 or STOP2 and
+  *S* has not come, i.e. before *S*.
 * ``stop_gap`` (reset 0): ``sync`` was 1 on the tick *S* or on the first
   tick after it: on *S* it loads ``sync``, on the next tick it ORs ``sync``
   in.
 
 In every cycle, with the five votes ``s = {hist[3], hist[2], hist[1],
 hist[0], sync}`` (oldest first) and ``p = {phist[3], phist[2], phist[1]}``
-the clock samples before the first three, let ``v = majority(s)`` (1: three
-or more ones) and call a *bare run* the case in which exactly three votes
-are ``v``, they are consecutive, ``s[j], s[j+1], s[j+2]``, and ``p[j] !=
-v``::
+the clock samples before the first three, ``n = {nhist[1], n0}`` the clock
+samples after ``s[2]`` and ``s[3]``, let ``v = majority(s)`` (1: three or
+more ones) and call a *bare run* the case in which exactly three votes are
+``v``, they are consecutive, ``s[j], s[j+1], s[j+2]``, ``p[j] != v``, and,
+for j = 0 or 1, ``n[j] != v``::
 
     bare run at j = 0 or 1 (its last vote is not this tick's):   bv = !v
     bare run at j = 2 (hist[1], hist[0], sync):                   newest run
@@ -577,8 +603,9 @@ cycle and the four before it.
 
 With *E* the last tick before the HUNT→START cycle (the filter's flip, for a
 frame that starts at once), the samples are placed for a start edge whose
-first low tick sample is tick ``E - est``. With *A* the start edge's first
-low tick sample (section 4.4) and *B* the next edge's (*B* = *A* when none
+first tick is tick ``E - est``. With *A* the start edge's first tick (the
+first tick at or after the edge, whatever it samples, section 4.4) and *B*
+the next edge's (*B* = *A* when none
 came), each taken no more than seven ticks before *E* (the ages saturate),
 they follow the base edge *Y*:
 
@@ -606,10 +633,15 @@ the samples. A pulse that made the start edge has left the filter short, so
 that it flips up to two ticks early; the real start edge comes while the
 edge register is locked, on a high filtered line. On a clean line *B* = *A*
 = ``E - 2``, ``est == age == 2`` and ``lead == 0``. A start edge before *S*
-or on it also comes from a sender fast by two ticks a frame or more, or
-behind a frame placed late; a high pulse early in its start bit then moves
-its samples up to two ticks later, or to the pulse's end when the pulse
-covers *S* or the tick after it.
+or on it also comes from a sender fast by two ticks a frame or more; a
+high pulse early in its start bit then moves its samples up to two ticks
+later, or to the pulse's end when the pulse covers *S* or the tick after
+it. A frame whose samples lie after *Z* (moved towards the flip, or
+towards *B* in the second row) takes *S* from *Z*, not from its samples
+(``shift``): a high pulse early in its start bit is as likely a cause as a
+pulse before it, and the frame right behind it is then judged against
+where its stop bit lies for its own start edge, so that placements do not
+add up along back-to-back frames.
 
 A low pulse before the edge can leave the filter so short that it flips
 with ``est`` 0 or 1; so can the first start edge after an enable, which is
@@ -621,7 +653,7 @@ re-qualification comes on the first tick after the HUNT→START cycle.
 
 ``lead`` moves every sample of the frame ``lead`` ticks earlier.
 
-Timing, for a start bit whose first low tick sample is tick *a* (the edge
+Timing, for a start bit whose first tick is tick *a* (the edge
 lies between ticks *a*-1 and *a*), a clean line at the nominal rate, and
 position *m* = 0 for the start bit, 1..NB for the data bits, then parity and
 stops (each bit's samples are ticks ``a+8m`` to ``a+8m+7``, its indices 0 to
@@ -648,16 +680,21 @@ Margins derived from it, in ticks, for one pulse under two ticks per frame
   for -3..+2.
 * At the start edge: a low pulse in the previous frame's last stop bit,
   with the frame right behind it, moves the estimated edge by -1..0 ticks
-  (-1 for a pulse from *S* - 1 to *S* + 1, or where the frame's first low
-  tick sample comes three ticks after *S*); a high pulse in the start bit
-  by 0..+2 from *A* (the filter's flip alone would move by -2..+5), also
-  behind such a stop bit, where a pulse that begins at the edge itself,
-  before its first tick sample, makes *A* late by the tick samples it
-  covers, as a later edge would; a low pulse on an idle line just before
-  the edge by -3..0. A frame with a pulse in a data, parity or stop bit,
+  (-1 for a pulse from *S* - 1 to *S* + 1, or where the frame's first
+  tick comes three ticks after *S*); a high pulse in the start bit by
+  0..+2 from *A* (the filter's flip alone would move by -2..+5), also
+  behind such a stop bit, and also where the pulse covers the edge's
+  first tick samples; a low pulse on an idle line just before the edge by
+  -3..0. A frame with a pulse in a data, parity or stop bit,
   behind a clean stop bit or one with a pulse, is therefore placed within
   the -1..0 that bit allows; a frame whose pulse lies in its start bit has
-  clean data bits.
+  clean data bits. One start bit is outside these margins: where the tick
+  period is not a whole number of clocks a start bit can hold seven tick
+  samples, and a pulse on exactly its third to fifth keeps the filter from
+  flipping before data bit 0; with data bit 0 high the frame then gets no
+  start. The line alone cannot tell that
+  start bit from a low pulse on the idle line followed by a high run of
+  three tick samples and a start edge, which the placement above serves.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
@@ -704,10 +741,13 @@ high long enough for the filter to pass it. In every receiver state:
   cycle with ``sync == 1`` and either ``high_ticks == 3`` or a tick with
   ``high_ticks == 2 && high_early``: a high run over three tick samples and
   one clock more, before the first or after the third, the level the filter
-  passes (section 4.2). It is 0 after every cycle of a disabled channel, which
-  has no ticks to judge a high run by, so the first start edge after an
-  enable is taken.
-* The edge register loads ``ts`` on a falling edge while ``edge_lock`` is 0.
+  passes (section 4.2). It also clears in an OS = 8 frame completion that
+  sets the filter (section 4.3, STOP1), whose stop bit the vote read high.
+  It is 0 after every cycle of a disabled channel, which has no ticks to
+  judge a high run by, so the first start edge after an enable is taken.
+* The edge register loads ``ts`` on a falling edge while ``edge_lock`` is 0,
+  and on one in a completion cycle that sets the filter (that load locks
+  it again).
 
 On the HUNT→START cycle the edge register is copied into the frame's
 timestamp. So a pulse shorter than two ticks inside the start bit, which
@@ -1697,8 +1737,9 @@ and burst length below. Widths in brackets; one bit where none is given.
   in ``baud_inc_i[ACC_W]``; out ``tick_o``.
 
 ``ot_glitch_filter``
-  in ``tick_i``, ``line_i`` (synchronized); out ``line_o`` (filtered:
-  ``line`` of section 4.2, combinational from flops).
+  in ``tick_i``, ``line_i`` (synchronized), ``set_i`` (the receiver's
+  ``filt_set_o``, section 4.2, "Set"); out ``line_o`` (filtered: ``line``
+  of section 4.2, combinational from flops and ``line_i``).
 
 ``ot_uart_rx #(OVERSAMPLE = 16)``
   in ``tick_i``, ``line_i`` (filtered), ``sync_i`` (synchronized, unfiltered,
@@ -1709,7 +1750,9 @@ and burst length below. Widths in brackets; one bit where none is given.
   ``capture_i`` (the controller's ``capture``: the frame's ``capt`` bit at
   its strobe), ``adopt_i`` (an adoption in this cycle: no start),
   ``frame_ready_i``;
-  out ``idle_o`` (HUNT, BREAK_WAIT or LINE_WAIT), ``inflight_o`` (a frame
+  out ``filt_set_o`` (at OVERSAMPLE 8, a frame completion with ``s == 1``
+  on a low filtered line, section 4.3, STOP1; 0 at 16), ``idle_o`` (HUNT,
+  BREAK_WAIT or LINE_WAIT), ``inflight_o`` (a frame
   with ``capt`` set is between its strobe and the packer's grant), ``data_done_o`` (one cycle, the
   cycle after the last data bit was sampled: ``data_o`` is complete),
   ``data_o[9]`` (data assembled so far, LSB aligned once complete; held until
@@ -1903,6 +1946,17 @@ cp_rx_next_edge              at OVERSAMPLE 8, a start whose samples follow the
                              edge before *S* (a low pulse in the stop bit) and
                              with it on *S* or the tick after it; and a start
                              with ``est`` 5 (lead 3)
+cp_rx_stop_set               at OVERSAMPLE 8, a frame completion with the last
+                             stop sample 1 on a low filtered line: the filter
+                             is set, the edge lock clears, the frame behind it
+                             is received as sent with its own start edge
+cp_rx_vote_after             at OVERSAMPLE 8, a sample whose run of three votes
+                             (not the newest) has the other level on the clock
+                             before its first vote and its own on the clock
+                             after its last: the run is kept, not overturned
+cp_rx_edge_tick_high         at OVERSAMPLE 8, a start whose edge's first tick
+                             samples high (a high pulse over it): ``age``
+                             counts from that tick
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing
