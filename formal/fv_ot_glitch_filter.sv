@@ -1,12 +1,15 @@
 // Formal wrapper for ot_glitch_filter: from a saturated count, one pulse of
-// any length against the output level, under free ticks, flips the output
-// only when it covers three tick samples and one clock sample beyond them.
+// any length against the output level, under free ticks and with free sets
+// before it, flips the output only when it covers three tick samples and
+// one clock sample beyond them; a set leaves the output high and the count
+// saturated, stepped by its own cycle's tick.
 
 module fv_ot_glitch_filter (
     input logic clk_i,
     input logic rst_ni,
     input logic tick_i,
     input logic line_i,
+    input logic set_i,
     // Solver's choices: start the pulse now (if saturated), end it now.
     input logic pulse_start_i,
     input logic pulse_end_i
@@ -14,6 +17,7 @@ module fv_ot_glitch_filter (
 
   localparam logic [1:0] CntMax = 2'd3;
   localparam logic [1:0] CntMin = 2'd0;
+  localparam logic [1:0] CntBelowMax = CntMax - 2'd1;
   localparam logic [1:0] PulseTicksTwo = 2'd2;
   // Tick samples that end a count from saturation to the other level.
   localparam logic [1:0] PulseTicksFlip = 2'd3;
@@ -31,6 +35,7 @@ module fv_ot_glitch_filter (
       .rst_ni(rst_ni),
       .tick_i(tick_i),
       .line_i(line_i),
+      .set_i (set_i),
       .line_o(line_o)
   );
 
@@ -104,13 +109,18 @@ module fv_ot_glitch_filter (
   // The pulse: the line against the saturated level for as many cycles as
   // the solver likes, ticks free, then back at the level for good. The line
   // is the synchronizer's output, so these are the scenario's definition,
-  // not a design obligation.
+  // not a design obligation. Sets come only before the pulse: the receiver
+  // sets the filter high whatever the line does, which no pulse bound
+  // describes.
   always_comb begin
     if (rst_ni && in_pulse) begin
       assume (line_i == !level);
     end
     if (rst_ni && after_pulse) begin
       assume (line_i == level_q);
+    end
+    if (rst_ni && (in_pulse || after_pulse)) begin
+      assume (!set_i);
     end
   end
 
@@ -125,11 +135,14 @@ module fv_ot_glitch_filter (
 
   // The design-side form, also asserted in the RTL: a flip comes only on at
   // least the third tick sample against the output level since the count
-  // last saturated at that level.
+  // last saturated at that level, or since a set, which counts its own
+  // cycle's tick sample of 0 against the high level.
   logic [1:0] against_q;
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       against_q <= '0;
+    end else if (set_i) begin
+      against_q <= (tick_i && !line_i) ? 2'd1 : 2'd0;
     end else if (dut.cnt_d == (dut.line_d ? CntMax : CntMin)) begin
       against_q <= '0;
     end else if (tick_i && (line_i != dut.line_q) && (against_q != 2'd3)) begin
@@ -138,8 +151,33 @@ module fv_ot_glitch_filter (
   end
 
   p_flip_needs_three :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ((dut.line_d == dut.line_q) ||
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ((dut.line_d == dut.line_q) || set_i ||
       (against_q >= 2'd2)));
+
+  // After a set the output is high with no flip waiting and the count
+  // saturated high, one short of it where the set cycle's tick sampled 0
+  // (spec 4.2, "Set"). The output in the set cycle itself is the state's.
+  logic set_q;  // the last cycle had a set
+  logic set_step_low_q;  // ... and a tick that sampled 0
+  logic set_out_q;  // the output the state gave in that cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_q          <= 1'b0;
+      set_step_low_q <= 1'b0;
+      set_out_q      <= 1'b1;
+    end else begin
+      set_q          <= set_i;
+      set_step_low_q <= set_i && tick_i && !line_i;
+      set_out_q      <= dut.flip_wait_q ? line_i : dut.line_q;
+    end
+  end
+
+  p_set_high :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!set_q || (line_o && dut.line_q &&
+      !dut.flip_wait_q && (dut.cnt_q == (set_step_low_q ? CntBelowMax : CntMax)))));
+  p_set_output_unchanged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (!set_i || (line_o == (dut.flip_wait_q ?
+      line_i : dut.line_q))));
 
   // Reachability: a two-sample pulse has brought the count one step from
   // the other end; a pulse of exactly three tick samples and nothing beyond
@@ -157,5 +195,13 @@ module fv_ot_glitch_filter (
   c_pulse_flips :
   cover property (@(posedge clk_i) disable iff (!rst_ni) ((phase_q != PH_FREE) && (line_o !=
       level_q) && lead_q));
+  // A set raises a low output, one replaces a waiting flip, and a pulse
+  // against the high level begins in the cycle after a set.
+  c_set_from_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (set_q && !set_out_q));
+  c_set_in_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (set_i && dut.flip_wait_q));
+  c_pulse_after_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (set_q && pulse_first && line_o));
 
 endmodule

@@ -1,7 +1,8 @@
 # ot_glitch_filter: from a saturated count, a pulse of any length flips the
 # output only when it covers three tick samples and one clock sample beyond
 # them; a flip comes on the third tick sample against the output at the
-# earliest. Run from this directory (make formal does).
+# earliest; a set leaves the output high and the count saturated. Run from
+# this directory (make formal does).
 [tasks]
 prove
 cover

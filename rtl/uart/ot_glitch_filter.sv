@@ -1,6 +1,7 @@
 // Glitch filter on the synchronized line: a saturating two-bit counter
 // stepped on the oversample tick. The output flips after three net tick
-// samples of the new level and one clock sample of it beyond those three.
+// samples of the new level and one clock sample of it beyond those three;
+// a set from the receiver saturates it high.
 `include "ot_assert.svh"
 
 module ot_glitch_filter (
@@ -8,6 +9,8 @@ module ot_glitch_filter (
     input  logic rst_ni,
     input  logic tick_i,
     input  logic line_i,
+    // The receiver read a stop bit high that the count has not passed.
+    input  logic set_i,
     output logic line_o
 );
 
@@ -37,11 +40,16 @@ module ot_glitch_filter (
   logic                 flip;
 
   // A waiting flip completes when the clock after its third tick still shows
-  // the new level and is abandoned one count short of it otherwise.
+  // the new level and is abandoned one count short of it otherwise. A set
+  // replaces either with the saturated high level, from which this cycle's
+  // tick still steps.
   always_comb begin
     cnt_decided  = cnt_q;
     line_decided = line_q;
-    if (flip_wait_q && (line_i != line_q)) begin
+    if (set_i) begin
+      cnt_decided  = CntMax;
+      line_decided = 1'b1;
+    end else if (flip_wait_q && (line_i != line_q)) begin
       cnt_decided  = line_i ? CntMax : CntMin;
       line_decided = line_i;
     end
@@ -111,22 +119,26 @@ module ot_glitch_filter (
   `OT_ASSERT(a_wait_one_short, flip_wait_q |-> cnt_q == (line_q ? CntAboveMin : CntBelowMax))
   // The count saturates instead of wrapping.
   `OT_ASSERT(a_saturate_high,
-             tick_i && !flip_wait_q && line_i && cnt_q == CntMax |=> cnt_q == CntMax)
+             tick_i && !flip_wait_q && !set_i && line_i && cnt_q == CntMax |=> cnt_q == CntMax)
   `OT_ASSERT(a_saturate_low,
-             tick_i && !flip_wait_q && !line_i && cnt_q == CntMin |=> cnt_q == CntMin)
-  // Nothing moves between ticks but the decision of a waiting flip.
-  `OT_ASSERT(a_hold_off_tick, !tick_i && !flip_wait_q |=> $stable(cnt_q) && $stable(line_q))
+             tick_i && !flip_wait_q && !set_i && !line_i && cnt_q == CntMin |=> cnt_q == CntMin)
+  // Nothing moves between ticks but the decision of a waiting flip or a set.
+  `OT_ASSERT(a_hold_off_tick, !tick_i && !flip_wait_q && !set_i |=> $stable({cnt_q, line_q}))
   `OT_ASSERT(a_history_off_tick, !tick_i |=> $stable(prev_at_tick_q))
   // A flip waits on a tick and for one cycle only.
   `OT_ASSERT(a_wait_from_tick, flip_wait_d |-> tick_i)
   `OT_ASSERT(a_wait_one_cycle, flip_wait_q |=> !flip_wait_q)
-  // The output only changes together with a step into saturation.
-  `OT_ASSERT(a_flip_at_saturation, line_d != line_q |=> cnt_q == CntMax || cnt_q == CntMin)
+  // The output only changes together with a step into saturation, or by a
+  // set, after which it is high with no flip waiting.
+  `OT_ASSERT(a_flip_at_saturation,
+             line_d != line_q && !set_i |=> cnt_q == CntMax || cnt_q == CntMin)
+  `OT_ASSERT(a_set_high, set_i |=> line_q && !flip_wait_q && cnt_q >= CntBelowMax)
   // A flip needs the new level on one clock sample beyond its three ticks:
   // the clock before the first of them, or the clock after the third.
-  `OT_ASSERT(a_flip_on_tick_prev,
-             line_d != line_q && !flip_wait_q |-> tick_i && prev_at_tick_q[PrevOldest] == line_d)
-  `OT_ASSERT(a_flip_after_tick, line_d != line_q && flip_wait_q |-> line_i == line_d)
+  `OT_ASSERT(
+      a_flip_on_tick_prev,
+      line_d != line_q && !flip_wait_q && !set_i |-> tick_i && prev_at_tick_q[PrevOldest] == line_d)
+  `OT_ASSERT(a_flip_after_tick, line_d != line_q && flip_wait_q && !set_i |-> line_i == line_d)
   // The output follows the line only in the cycle that decides a flip.
   `OT_ASSERT(a_output_source, line_o == (flip_wait_q ? line_i : line_q))
   // Tick samples against the output level since the count last saturated at
@@ -136,13 +148,17 @@ module ot_glitch_filter (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sva_against_q <= '0;
+    end else if (set_i) begin
+      // A set starts the count against the high level, with this tick's sample.
+      sva_against_q <= (tick_i && !line_i) ? 2'd1 : 2'd0;
     end else if (cnt_d == (line_d ? CntMax : CntMin)) begin
       sva_against_q <= '0;
     end else if (tick_i && (line_i != line_q) && (sva_against_q != 2'd3)) begin
       sva_against_q <= sva_against_q + 2'd1;
     end
   end
-  `OT_ASSERT(a_flip_needs_three, line_d != line_q && !flip_wait_q |-> sva_against_q >= 2'd2)
+  `OT_ASSERT(a_flip_needs_three,
+             line_d != line_q && !flip_wait_q && !set_i |-> sva_against_q >= 2'd2)
   `OT_ASSERT(a_wait_after_three, flip_wait_q |-> sva_against_q == 2'd3)
 `endif
 

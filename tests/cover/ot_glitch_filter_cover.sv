@@ -5,6 +5,7 @@ module ot_glitch_filter_cover (
     input logic       rst_ni,
     input logic       tick_i,
     input logic       line_i,
+    input logic       set_i,
     input logic [1:0] cnt_q,
     input logic       line_q,
     input logic       line_d,
@@ -12,7 +13,8 @@ module ot_glitch_filter_cover (
 );
 
   // Two net samples against a saturated count leave it one step from the
-  // other end; a third, with one clock sample more, flips the output.
+  // other end; a third, with one clock sample more, flips the output. A set
+  // (spec 4.2) decides none of these.
   logic two_away;
   logic flipped_q;  // the output flipped since the last tick
 
@@ -21,29 +23,30 @@ module ot_glitch_filter_cover (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flipped_q <= 1'b0;
-    end else if (line_d != line_q) begin
+    end else if ((line_d != line_q) && !set_i) begin
       flipped_q <= 1'b1;
-    end else if (tick_i) begin
+    end else if (tick_i || set_i) begin
       flipped_q <= 1'b0;
     end
   end
 
   // After two samples the line is back: the output stays.
   cp_filter_two_sample_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !flip_wait_q && two_away &&
-      (line_i == line_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !set_i && !flip_wait_q && two_away
+      && (line_i == line_q));
   // The output flipped on the third sample and the line is back at the next
   // tick.
   cp_filter_three_sample_pulse :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && flipped_q && (line_i != line_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tick_i && !set_i && flipped_q && (line_i !=
+      line_q));
   // The flip of the last tick waited for this clock sample, which holds the
   // new level: it completes.
   cp_filter_flip_wait_done :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && (line_i != line_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && !set_i && (line_i != line_q));
   // The flip waited and the line is back: a pulse of exactly three tick
   // samples, abandoned.
   cp_filter_flip_abandoned :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && (line_i == line_q));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) flip_wait_q && !set_i && (line_i == line_q));
 
 endmodule
 
