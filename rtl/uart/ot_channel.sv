@@ -75,6 +75,7 @@ module ot_channel
   logic                sync_line;
   logic                tick;
   logic                filt_line;
+  logic                rx_filt_set;  // the receiver sets the filter high
   logic                rx_idle;
   logic                rx_data_done;
   logic    [DataW-1:0] rx_data;
@@ -131,6 +132,7 @@ module ot_channel
       .rst_ni(rst_ni),
       .tick_i(tick),
       .line_i(sync_line),
+      .set_i (rx_filt_set),
       .line_o(filt_line)
   );
 
@@ -150,6 +152,7 @@ module ot_channel
       .capture_i    (capture_i),
       .adopt_i      (adopt_change),
       .frame_ready_i(frame_ready_i),
+      .filt_set_o   (rx_filt_set),
       .idle_o       (rx_idle),
       .inflight_o   (inflight_o),
       .data_done_o  (rx_data_done),

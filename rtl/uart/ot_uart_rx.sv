@@ -1,8 +1,9 @@
 // UART receiver on the filtered line: start re-qualification at mid-bit,
 // mid-bit data, parity and stop sampling on the oversample tick (at 8x a
 // majority vote of the synchronized line, timed from an estimate of the start
-// edge, its stop decisions one clock after their tick), break and idle-gap
-// detection, the start-edge timestamp, and a one-entry frame register.
+// edge, its stop decisions one clock after their tick, a stop bit it reads
+// high setting the filter), break and idle-gap detection, the start-edge
+// timestamp, and a one-entry frame register.
 `include "ot_assert.svh"
 
 module ot_uart_rx
@@ -27,6 +28,7 @@ module ot_uart_rx
     input  logic                capture_i,
     input  logic                adopt_i,
     input  logic                frame_ready_i,
+    output logic                filt_set_o,
     output logic                idle_o,
     output logic                inflight_o,
     output logic                data_done_o,
@@ -119,6 +121,7 @@ module ot_uart_rx
   logic                    stop_end;  // the frame ends in this stop decision
   logic                    brk_now;
   logic                    stop_to_hunt;
+  logic                    stop_set;  // at 8x: a completion read high on a low filtered line
   logic                    par_en;
   logic                    par_odd;
   logic      [BitIdxW-1:0] last_bit_idx;
@@ -189,9 +192,14 @@ module ot_uart_rx
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
     // A bare majority: the minority's count of two, or the majority's three.
     localparam logic [VoteW-1:0] VoteMinority = VoteW'(Votes) - VoteMajority;
+    // The samples lie at most LateMax ticks after the bound edge.
+    localparam int unsigned ShiftW = 2;
 
     logic [    HistW-1:0] hist_q;  // previous tick samples, [0] newest
     logic [    HistW-1:0] phist_q;  // the clock sample before each of them
+    logic [RunStarts-2:0] nhist_q;  // the clock sample after hist_q[1] ([1]) and hist_q[0]
+    logic                 tick_prev_q;  // a tick in the previous cycle
+    logic                 after_newest;  // the clock sample after hist_q[0]
     logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating at 7
     logic [     AgeW-1:0] age_d;
     logic [     AgeW-1:0] next_age_q;  // ticks since the next edge (else the start edge), to 7
@@ -206,6 +214,7 @@ module ot_uart_rx
     logic                 vote_major;
     logic [    Votes-1:0] votes;  // oldest first: [0] is hist_q[3], [4] this tick's sample
     logic [RunStarts-1:0] votes_prev;  // the clock sample before votes[j]
+    logic [RunStarts-2:0] votes_next;  // the clock sample after votes[j+2], older runs
     logic                 vote_bare;
     logic [RunStarts-1:0] run_bare;  // a bare run begins at votes[j]
     logic                 run_unsupported;  // one that ends before this tick's vote
@@ -216,23 +225,27 @@ module ot_uart_rx
     logic                 next_wait_q;  // no next edge taken since the start edge loaded
     logic                 next_new_q;  // the next edge fell, no tick took it yet
     logic                 next_edge;  // this tick takes the next edge
-    logic                 last_stop_tick;  // the frame's last stop sample tick
-    logic                 stop_recent_q;  // no tick since the last stop sample tick
+    logic                 ref_stop_tick;  // the frame's stop reference tick
+    logic [   ShiftW-1:0] ref_shift_q;  // ticks its samples lie after its bound edge
+    logic [   ShiftW-1:0] ref_shift_d;
+    logic                 ref_passed_q;  // the stop reference tick has come in this frame
+    logic                 stop_recent_q;  // no tick since the stop reference tick
     logic                 stop_gap_q;  // sync high on that tick or the tick after it
     logic                 in_frame;  // a frame past its start bit
-    logic                 edge_in_frame_q;  // the start edge came before the last stop sample
+    logic                 edge_in_frame_q;  // the start edge came before the stop reference
     logic                 edge_at_stop_q;  // it came on that tick or the tick after it
 
     // The raw start edge is the one the edge register takes (a falling edge
-    // after a high run the filter passes); the age counts from its first low
-    // tick sample. A low pulse at the end of a stop bit, with the next frame
-    // right behind it, is such an edge too: the high run after the pulse is
-    // too short to unlock the register, so the real start edge falls while
-    // it is locked, on a high filtered line. The next age counts from the
-    // first low tick sample of the first such edge after the start edge.
-    assign raw_edge  = !sync_i && (edge_load || edge_new_q);
+    // after a high run the filter passes); the age counts from its first
+    // tick, whatever that tick samples, since a high pulse can cover the
+    // edge's first tick samples. A low pulse at the end of a stop bit, with
+    // the next frame right behind it, is such an edge too: the high run
+    // after the pulse is too short to unlock the register, so the real start
+    // edge falls while it is locked, on a high filtered line. The next age
+    // counts from the first tick of the first such edge after the start edge.
+    assign raw_edge  = edge_load || edge_new_q;
     assign next_fall = !sync_i && sync_prev_q && line_i && !edge_load;
-    assign next_edge = !sync_i && next_wait_q && (next_fall || next_new_q);
+    assign next_edge = next_wait_q && (next_fall || next_new_q);
 
     always_comb begin
       age_d      = age_q;
@@ -252,18 +265,27 @@ module ot_uart_rx
     end
 
     // Where the start edge lies against the previous frame's stop bit,
-    // judged at its first low tick sample. Before the last stop sample tick
-    // of a frame past its start bit it is a pulse in the stop bit, or the
-    // edge of a sender fast by two ticks a frame or of a frame behind one
-    // placed late.
-    assign last_stop_tick = stop_tick && ((state_q == RX_STOP2) || !cfg_i.two_stop);
-    assign in_frame = (state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
-        (state_q == RX_STOP2);
+    // judged at its first tick. The reference is the last stop sample tick
+    // of that frame placed for its bound edge (the next edge behind a stop
+    // pulse, else its start edge): a frame whose samples lie later, by the
+    // estimate's moves towards the flip or towards the next edge, is a frame
+    // with a high pulse in its start bit as often as not, and its placed
+    // stop sample would put the next frame's start edge into its stop bit.
+    // Before the reference, in a frame past its start bit, the edge is a
+    // pulse in the stop bit, or the edge of a sender fast by two ticks a
+    // frame.
+    assign ref_stop_tick = tick_i && !ref_passed_q && (tcnt_q == TcntBitLast - ref_shift_q) &&
+        ((state_q == RX_STOP2) || ((state_q == RX_STOP1) && !cfg_i.two_stop));
+    assign in_frame = ((state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
+                       (state_q == RX_STOP2)) && !ref_passed_q;
+    assign ref_shift_d = ShiftW'(bound_age - est_age);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         hist_q          <= '1;
         phist_q         <= '1;
+        nhist_q         <= '1;
+        tick_prev_q     <= 1'b0;
         age_q           <= AgeMax;
         next_age_q      <= AgeMax;
         edge_new_q      <= 1'b0;
@@ -271,6 +293,8 @@ module ot_uart_rx
         next_new_q      <= 1'b0;
         stop_recent_q   <= 1'b0;
         stop_gap_q      <= 1'b0;
+        ref_shift_q     <= '0;
+        ref_passed_q    <= 1'b0;
         edge_in_frame_q <= 1'b0;
         edge_at_stop_q  <= 1'b0;
       end else begin
@@ -289,22 +313,35 @@ module ot_uart_rx
         end else if (next_fall && next_wait_q) begin
           next_new_q <= 1'b1;
         end
+        // The clock sample after a tick sample is the next cycle's sync,
+        // which may carry the next tick itself.
+        tick_prev_q <= tick_i;
+        if (tick_prev_q) begin
+          nhist_q[0] <= sync_i;
+        end
         if (tick_i) begin
+          nhist_q[1]    <= after_newest;
           hist_q        <= {hist_q[HistW-2:0], sync_i};
           phist_q       <= {phist_q[HistW-2:0], sync_prev_q};
-          stop_recent_q <= last_stop_tick;
-          if (last_stop_tick) begin
+          stop_recent_q <= ref_stop_tick;
+          if (ref_stop_tick) begin
             stop_gap_q <= sync_i;
           end else if (stop_recent_q) begin
             stop_gap_q <= stop_gap_q || sync_i;
           end
         end
         if (tick_i && raw_edge) begin
-          edge_at_stop_q  <= last_stop_tick || stop_recent_q;
-          edge_in_frame_q <= in_frame && !last_stop_tick && !stop_recent_q;
+          edge_at_stop_q  <= ref_stop_tick || stop_recent_q;
+          edge_in_frame_q <= in_frame && !ref_stop_tick && !stop_recent_q;
         end else if (edge_load) begin
           edge_in_frame_q <= 1'b0;
           edge_at_stop_q  <= 1'b0;
+        end
+        if (start_detect) begin
+          ref_shift_q  <= ref_shift_d;
+          ref_passed_q <= 1'b0;
+        end else if (ref_stop_tick) begin
+          ref_passed_q <= 1'b1;
         end
         age_q      <= age_d;
         next_age_q <= next_age_d;
@@ -312,7 +349,7 @@ module ot_uart_rx
     end
 
     // The samples follow the next edge when the start edge came inside the
-    // previous frame and the line was high again on the last stop sample
+    // previous frame and the line was high again on its stop reference
     // tick or the tick after it (the end of a stop bit after a low pulse);
     // the next edge, but at most LateMax ticks after the start edge, when it
     // came inside the frame otherwise, or on that tick or the tick after it;
@@ -348,7 +385,11 @@ module ot_uart_rx
       for (int j = 0; j < RunStarts; j++) begin
         votes_prev[j] = phist_q[HistW-1-j];
       end
+      votes_next[0] = nhist_q[1];
+      votes_next[1] = after_newest;
     end
+
+    assign after_newest = tick_prev_q ? sync_i : nhist_q[0];
 
     assign vote_ones = VoteW'(sync_i) + VoteW'(hist_q[0]) + VoteW'(hist_q[1]) +
         VoteW'(hist_q[2]) + VoteW'(hist_q[3]);
@@ -365,6 +406,9 @@ module ot_uart_rx
       for (int j = 0; j < RunStarts; j++) begin
         run_bare[j] = vote_bare && (votes[j] == vote_major) && (votes[j+1] == vote_major) &&
             (votes[j+2] == vote_major) && (votes_prev[j] != vote_major);
+      end
+      for (int j = 0; j < RunStarts - 1; j++) begin
+        run_bare[j] = run_bare[j] && (votes_next[j] != vote_major);
       end
     end
 
@@ -395,6 +439,12 @@ module ot_uart_rx
 
     assign stop_due = stop_due_q;
     assign stop_val = stop_late_q ? sync_i : stop_vote_q;
+    // After a 0 bit, a pulse under two ticks in the stop bit can leave the
+    // filter's count short of the high level that the vote reads (in a stop
+    // bit of seven tick samples it never gets there); the completion sets
+    // the filter so that the receiver hunts on a high line and the next
+    // start edge flips it like any other.
+    assign stop_set = stop_end && stop_val && !line_i;
 
     // The flip takes three low tick samples after a high run the filter
     // passes, so on a clean line the age is at least FilterDelay. A low
@@ -411,6 +461,11 @@ module ot_uart_rx
     `OT_ASSERT(a_next_new_waits, next_new_q |-> next_wait_q)
     `OT_ASSERT(a_edge_place_one, !(edge_in_frame_q && edge_at_stop_q))
     `OT_ASSERT(a_est_age_range, est_age <= EstMax && est_age <= base_age)
+    `OT_ASSERT(a_ref_shift_range, bound_age - est_age <= LateMax)
+    // The stop reference comes once per frame, on or before its last stop sample tick.
+    `OT_ASSERT(
+        a_ref_before_stop,
+        stop_tick && (state_q == RX_STOP2 || !cfg_i.two_stop) |-> ref_passed_q || ref_stop_tick)
     // Without a next edge every place of the start edge gives its estimate.
     `OT_ASSERT(a_est_age_plain, next_age_q == age_q |-> base_age == age_q)
     `OT_ASSERT(a_age_at_start,
@@ -421,7 +476,9 @@ module ot_uart_rx
                !tick_i |=> $stable(hist_q) && $stable(phist_q) && $stable(age_q))
     `OT_ASSERT(a_next_hold_off_tick,
                !tick_i |=> $stable(next_age_q) && $stable(stop_recent_q) && $stable(stop_gap_q))
-    // The start edge's place is decided only on the tick of its first low sample.
+    // A clock sample after a tick sample is taken only in the cycle after a tick.
+    `OT_ASSERT(a_nhist_hold, !tick_i && !tick_prev_q |=> $stable(nhist_q))
+    // The start edge's place is decided only on the tick of its first tick sample.
     `OT_ASSERT(
         a_edge_place_at_tick,
         !(tick_i && raw_edge) && !edge_load |=> $stable(edge_in_frame_q) && $stable(edge_at_stop_q))
@@ -445,6 +502,8 @@ module ot_uart_rx
     assign start_tcnt = '0;
     assign stop_due   = stop_tick;
     assign stop_val   = samp_val;
+    // The stop sample is the filtered line itself.
+    assign stop_set   = 1'b0;
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
@@ -471,10 +530,9 @@ module ot_uart_rx
   // A break is a frame of zeros with the stop sample low as well.
   assign brk_now = !any_one_q && !stop_val;
   assign stop_end = (stop1_sample && (brk_now || !cfg_i.two_stop)) || stop2_sample;
-  // A completed frame hunts again only on a high filtered line: at 8x the
-  // vote can read a stop bit high while a pulse still delays the filter's
-  // rise, and hunting then would start on that low level.
-  assign stop_to_hunt = stop_val && line_i;
+  // A completed frame hunts again on a high stop sample; at 8x a low
+  // filtered line is set high in that cycle (stop_set).
+  assign stop_to_hunt = stop_val;
 
   // ------------------------------------------------------------ bit timing
   // tcnt counts ticks within the current half bit (START) or bit, and wraps
@@ -770,7 +828,9 @@ module ot_uart_rx
   assign high_run_passed = sync_i && ((high_ticks_q == HighTicksMax) ||
                                       (tick_i && (high_ticks_q == HighTicksMax - RunW'(1))
                                        && high_early_q));
-  assign edge_load = !sync_i && sync_prev_q && !edge_lock_q;
+  // A stop bit that the vote read high and the filter did not pass unlocks
+  // the register as a passed high run would, from its completion cycle on.
+  assign edge_load = !sync_i && sync_prev_q && (!edge_lock_q || stop_set);
 
   always_comb begin
     high_ticks_d = high_ticks_q;
@@ -803,7 +863,7 @@ module ot_uart_rx
         edge_lock_q <= 1'b0;
       end else if (edge_load) begin
         edge_lock_q <= 1'b1;
-      end else if (high_run_passed) begin
+      end else if (high_run_passed || stop_set) begin
         edge_lock_q <= 1'b0;
       end
       if (edge_load) begin
@@ -867,6 +927,7 @@ module ot_uart_rx
   assign data_o = late_data ? data_late : data_q;
   assign frame_valid_o = frame_valid_q;
   assign frame_o = frame_q;
+  assign filt_set_o = stop_set;
 
 `ifndef SYNTHESIS
   initial begin
@@ -880,10 +941,13 @@ module ot_uart_rx
   `OT_ASSERT(a_state_legal, state_known)
   `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT |-> tcnt_q == '0)
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
-  // A completed frame never hunts on a low filtered line.
+  // A completed frame hunts on a high stop sample, on a low filtered line
+  // only by setting the filter; a low stop sample waits for the line.
   logic stop_last_sample;
   assign stop_last_sample = (stop1_sample && !brk_now && !cfg_i.two_stop) || stop2_sample;
-  `OT_ASSERT(a_no_hunt_on_low_line, stop_last_sample && !line_i |=> state_q == RX_LINE_WAIT)
+  `OT_ASSERT(a_hunt_after_high_stop, stop_last_sample && stop_val |=> state_q == RX_HUNT)
+  `OT_ASSERT(a_wait_after_low_stop, stop_last_sample && !stop_val |=> state_q == RX_LINE_WAIT)
+  `OT_ASSERT(a_set_at_completion, stop_set |-> stop_last_sample && stop_val && !line_i)
   // A frame ending on a low stop sample never leads straight back to HUNT.
   `OT_ASSERT(a_resync_after_framing, done_o && !stop_val && !brk_o |=> state_q == RX_LINE_WAIT)
   `OT_ASSERT(a_tcnt_after_stop_end, stop_end |=> tcnt_q == '0)
@@ -926,12 +990,14 @@ module ot_uart_rx
   logic frame_waits;
   assign frame_waits = frame_valid_q && !frame_ready_i && !done_o && !ts_clear_i;
   `OT_ASSERT(a_frame_held, frame_waits |=> frame_valid_q && $stable(frame_q))
-  // The edge register loads only while unlocked, and the lock releases only
-  // after a high run of three tick samples and one clock more.
-  `OT_ASSERT(a_edge_locked_holds, edge_lock_q |=> $stable(edge_ts_q))
+  // The edge register loads only while unlocked or at a stop set, and the
+  // lock releases only after a high run of three tick samples and one clock
+  // more, or at a stop set.
+  `OT_ASSERT(a_edge_locked_holds, edge_lock_q && !stop_set |=> $stable(edge_ts_q))
   `OT_ASSERT(a_edge_load_locks, edge_load |=> (edge_lock_q || $past(!cfg_i.enable)
                                 ) && edge_ts_q == $past(ts_i))
-  `OT_ASSERT(a_edge_lock_release, edge_lock_q && !high_run_passed && cfg_i.enable |=> edge_lock_q)
+  `OT_ASSERT(a_edge_lock_release,
+             edge_lock_q && !high_run_passed && !stop_set && cfg_i.enable |=> edge_lock_q)
   `OT_ASSERT(a_edge_unlock_stays, !edge_lock_q && !edge_load |=> !edge_lock_q)
   `OT_ASSERT(a_high_ticks_low, !sync_i |=> high_ticks_q == '0)
   `OT_ASSERT(a_high_ticks_hold, !tick_i && sync_i |=> $stable(high_ticks_q))

@@ -18,8 +18,13 @@ module ot_uart_rx_cover
     input logic                             start_detect,
     input logic                             false_start,
     input logic                             edge_load,
+    input logic                             requal_sample,
+    input logic                             bit_sample,
+    input logic                             par_sample,
+    input logic                             stop_tick,
     input logic                             stop1_sample,
     input logic                             stop2_sample,
+    input logic                             stop_set,
     input logic                             drop_frame,
     input logic                             frame_stale_q,
     input logic                             done_o,
@@ -107,8 +112,16 @@ module ot_uart_rx_cover
   // The edge register loaded in a stop bit (a low pulse at its end, with the
   // next frame right behind).
   logic              edge_in_stop_q;
+  // A completion set the filter and no frame has started since; the edge
+  // register loaded in that cycle or after it; the frame in progress started
+  // after a set on such an edge of its own.
+  logic              set_seen_q;
+  logic              set_edge_q;
+  logic              behind_set_q;
+  logic              frame_clean;
 
   assign rise = sync_i && !sync_prev_q;
+  assign frame_clean = !frame_d.parity_err && !frame_d.framing_err && !frame_d.brk;
   assign fall = !sync_i && sync_prev_q;
   assign short_pulse_end = rise && tick_prev_q && fall_on_tick_q && low_ticks_q == 2'd3;
 
@@ -126,6 +139,9 @@ module ot_uart_rx_cover
       early_edge_q       <= 1'b0;
       started_q          <= 1'b0;
       edge_in_stop_q     <= 1'b0;
+      set_seen_q         <= 1'b0;
+      set_edge_q         <= 1'b0;
+      behind_set_q       <= 1'b0;
       fall_on_tick_q     <= 1'b0;
       low_ticks_q        <= '0;
       tick_prev_q        <= 1'b0;
@@ -145,6 +161,19 @@ module ot_uart_rx_cover
       started_q   <= start_detect;
       if (edge_load) begin
         edge_in_stop_q <= in_stop1 || in_stop2;
+      end
+      if (stop_set) begin
+        set_seen_q <= 1'b1;
+      end else if (start_detect) begin
+        set_seen_q <= 1'b0;
+      end
+      if (edge_load) begin
+        set_edge_q <= stop_set || set_seen_q;
+      end else if (stop_set) begin
+        set_edge_q <= 1'b0;
+      end
+      if (start_detect) begin
+        behind_set_q <= set_seen_q && set_edge_q;
       end
       if (fall) begin
         fall_on_tick_q <= tick_i;
@@ -384,6 +413,72 @@ module ot_uart_rx_cover
     cp_rx_next_edge :
     cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
                     && g_vote.est_age == EstMax);
+  end
+  // At 8x a completion that reads its last stop sample high on a low
+  // filtered line sets the filter and clears a held edge lock; a falling
+  // edge in that very cycle loads the edge register; the frame behind
+  // starts on an edge of its own taken after the set and completes with no
+  // flag.
+  if (OVERSAMPLE == 8) begin : g_stop_set_unlock
+    cp_rx_stop_set :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) stop_set && edge_lock_q && !edge_load);
+  end
+  if (OVERSAMPLE == 8) begin : g_stop_set_edge
+    cp_rx_stop_set :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) stop_set && edge_load);
+  end
+  if (OVERSAMPLE == 8) begin : g_stop_set_behind
+    cp_rx_stop_set :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && behind_set_q && frame_clean);
+  end
+  // At 8x a sample whose run of three votes, not the newest, has the other
+  // level on the clock before its first vote and its own on the clock after
+  // its last: the run is kept. The votes live in the receiver's 8x vote
+  // block.
+  if (OVERSAMPLE == 8) begin : g_vote_after
+    logic [1:0] kept;
+    always_comb begin
+      for (int j = 0; j < 2; j++) begin
+        kept[j] = g_vote.vote_bare && (g_vote.votes[j] == g_vote.vote_major)
+            && (g_vote.votes[j+1] == g_vote.vote_major) && (g_vote.votes[j+2] == g_vote.vote_major)
+            && (g_vote.votes_prev[j] != g_vote.vote_major)
+            && (g_vote.votes_next[j] == g_vote.vote_major);
+      end
+    end
+    cp_rx_vote_after :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) (requal_sample || bit_sample
+                    || par_sample || stop_tick) && tick_i && (|kept)
+                    && samp_val == g_vote.vote_major);
+  end
+  // At 8x a start whose edge's first tick samples high (a high pulse over
+  // it): the age counts from that tick. Also such a frame completing with
+  // no flag.
+  if (OVERSAMPLE == 8) begin : g_edge_tick
+    logic first_high_q;  // the counted edge's first tick sampled high
+    logic started_high_q;  // the frame in progress started on such an edge
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        first_high_q   <= 1'b0;
+        started_high_q <= 1'b0;
+      end else begin
+        if (tick_i && g_vote.raw_edge) begin
+          first_high_q <= sync_i;
+        end
+        if (start_detect) begin
+          started_high_q <= first_high_q;
+        end
+      end
+    end
+    if (1) begin : g_start
+      cp_rx_edge_tick_high :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && first_high_q
+                      && g_vote.age_q != '1);
+    end
+    if (1) begin : g_done
+      cp_rx_edge_tick_high :
+      cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && started_high_q
+                      && frame_clean);
+    end
   end
   if (1) begin : g_in_frame
     cp_reset_in_operation :
