@@ -8,6 +8,7 @@ ACC_W is a parameter of the channel model (16..32).
 """
 import copy
 from bisect import bisect_right
+from collections import Counter
 from dataclasses import dataclass, field
 
 from model.ot_types import ACC_W, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
@@ -27,19 +28,26 @@ HIGH_TICKS_MAX = 3
 # ts_clear_i is high in the arm cycle and the TsSyncLatency cycles after it.
 TS_CLEAR_CYCLES = TS_SYNC_LATENCY + 1
 IDLE_TICKS_MAX = 4095
-# The 8x start estimate (spec 4.3). ``age`` counts ticks from the first low
-# tick sample of the start edge the edge register takes, ``next_age`` from
-# that of the next edge (the first falling edge after it on a high filtered
-# line while the register is locked; without one it equals ``age``); both
-# saturate at 7. Where the start edge lies against the previous frame's last
-# stop sample tick S picks the edge the samples follow (base) and the one
-# they stay at most LATE_MAX ticks after (bound): est = min(base, max(4,
-# bound - 2)), at most 5, lead = est - 2. A low pulse before the edge, or the
-# first start edge after an enable, can leave the filter's count short of
-# saturation and the estimate at 0 or 1. A negative lead starts tcnt at
-# OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0 on its way
-# to HALF-1; a lead of 3 starts it at HALF-1.
+# The 8x start estimate (spec 4.3). ``age`` counts ticks from the first tick
+# at or after the start edge the edge register takes, whatever it samples,
+# ``next_age`` from that of the next edge (the first falling edge after it on
+# a high filtered line while the register is locked; without one it equals
+# ``age``); both saturate at 7. Where the start edge lies against the previous
+# frame's stop reference tick S picks the edge the samples follow (base) and
+# the one they stay at most LATE_MAX ticks after (bound): est = min(base,
+# max(4, bound - 2)), at most 5, lead = est - 2. S is the tick of the last
+# stop bit on which tcnt == OVERSAMPLE - 1 - shift, with shift = bound - est
+# of that frame (at most SHIFT_MAX): its last stop sample tick as it would
+# lie for the frame placed at its bound edge. A low pulse before the edge,
+# or the first start edge after an enable, can leave the filter's count short
+# of saturation and the estimate at 0 or 1. A negative lead starts tcnt at
+# OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0 on its way to
+# HALF-1; a lead of 3 starts it at HALF-1.
 AGE_MAX, FLIP_AGE_MAX, LATE_MAX, FILTER_DELAY = 7, 4, 2, 2
+SHIFT_MAX = LATE_MAX
+# The rules for S of _RxEngine (stop_ref): spec 4.3's, and two for the
+# self-check's comparisons only.
+STOP_REF_RULES = {True: "bound", "bound": "bound", "base": "base", False: None, None: None}
 EST_MAX = AGE_MAX - LATE_MAX
 LEAD_MIN, LEAD_MAX = -FILTER_DELAY, EST_MAX - FILTER_DELAY
 FILTER_MAX = 3
@@ -197,13 +205,18 @@ class GlitchFilter:
         """line in a cycle whose input is ``sync``, before that cycle's update."""
         return sync if self.flip_wait else self.line_q
 
-    def step(self, sync, tick, prev=None):
+    def step(self, sync, tick, prev=None, set_high=False):
         """One cycle: ``sync`` the input in it, ``tick`` the tick in it,
         ``prev`` the input one cycle earlier (None: the one given to the last
-        step, for a caller that steps every cycle)."""
+        step, for a caller that steps every cycle), ``set_high`` the
+        receiver's set (spec 4.2, "Set"): the decided state is the count
+        saturated high, ``line_q`` 1 and no waiting flip, in place of the
+        waiting flip's decision, and this cycle's tick steps from there."""
         if prev is None:
             prev = self.prev
-        if self.flip_wait:
+        if set_high:
+            self.count, self.line_q, self.flip_wait = FILTER_MAX, 1, 0
+        elif self.flip_wait:
             # the flip of the last tick waits for this clock sample
             if sync != self.line_q:
                 self.line_q = sync
@@ -232,47 +245,64 @@ def start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
     on S or the tick after it, else the start edge; moved towards the flip
     from an edge more than FLIP_AGE_MAX ticks before it, but no more than
     LATE_MAX ticks past the bound."""
+    return start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap)[2]
+
+
+def start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
+    """(base, bound, est) of spec 4.3 (start_estimate), as ages: ``bound -
+    est`` is the frame's ``shift``, the ticks by which its samples lie
+    after its bound edge Z (towards the flip, or towards the next edge
+    where base follows it), at most SHIFT_MAX."""
     if edge_in_frame and stop_gap:
         base = bound = next_age
     elif edge_in_frame or edge_at_stop:
         base, bound = max(next_age, age - LATE_MAX), age
     else:
         base = bound = age
-    return min(base, max(FLIP_AGE_MAX, bound - LATE_MAX))
+    return base, bound, min(base, max(FLIP_AGE_MAX, bound - LATE_MAX))
 
 
-def vote_os8(hist, phist, sync):
+def vote_os8(hist, phist, sync, after=None):
     """The 8x sample value (spec 4.3) as (bv, newest). ``v`` is the majority
     of the five votes ``s = hist[3], hist[2], hist[1], hist[0], sync``
     (oldest first); a bare run is exactly three votes of ``v``,
     consecutive, with the clock sample before the first of them
-    (``phist``) not ``v``. A bare run at s[0..2] or s[1..3] gives ``!v``;
-    one at s[2..4] (the newest run) gives ``v`` now and ``newest``: the
-    next cycle's sync decides it. ``hist[0]`` and ``phist[0]`` are the
-    newest."""
+    (``phist``) not ``v`` and, for a run at s[0..2] or s[1..3], the clock
+    sample after the last of them not ``v`` either (``after``: those of
+    s[2] and s[3], ``nhist[1]`` and ``n0``; None: that test left out). A
+    bare run at s[0..2] or s[1..3] gives ``!v``; one at s[2..4] (the
+    newest run) gives ``v`` now and ``newest``: the next cycle's sync
+    decides it. ``hist[0]`` and ``phist[0]`` are the newest."""
     votes = [hist[3], hist[2], hist[1], hist[0], sync]
     before = [phist[3], phist[2], phist[1]]
     value = int(sum(votes) >= 3)
     places = [index for index, vote in enumerate(votes) if vote == value]
     bare = len(places) == 3 and places[2] - places[0] == 2 and before[places[0]] != value
     if bare and places[0] < 2:
+        if after is not None and after[places[0]] == value:
+            return value, False     # the run's level holds on the clock after it
         return value ^ 1, False
     return value, bare
 
 
-def glitch_filter_run(ticks, line_transitions, end_cycle=None):
+def glitch_filter_run(ticks, line_transitions, end_cycle=None, set_cycles=()):
     """ot_glitch_filter: transitions of line_o for given tick cycles and line_i.
 
-    line_transitions: (cycle, level) of line_i as seen in that cycle. The
-    output changes in the cycle after a tick that completes a flip, or in the
-    cycle after the tick through ``flip_wait`` (line_o = line_i there)."""
+    line_transitions: (cycle, level) of line_i as seen in that cycle;
+    set_cycles: the cycles with set_i high (spec 4.2, "Set"). The output
+    changes in the cycle after a tick that completes a flip, or in the
+    cycle after the tick through ``flip_wait`` (line_o = line_i there), or
+    in the cycle after a set."""
     line_in = Levels(line_transitions)
     filt = GlitchFilter()
     out = []
     tick_list = sorted(ticks)
-    index, cycle = 0, -1
+    set_list = sorted(set(set_cycles))
+    index, set_index, cycle = 0, 0, -1
     while True:
         following = tick_list[index] if index < len(tick_list) else NEVER
+        if set_index < len(set_list):
+            following = min(following, set_list[set_index])
         if filt.flip_wait:
             following = min(following, cycle + 1)
         if following == NEVER or (end_cycle is not None and following >= end_cycle):
@@ -281,9 +311,12 @@ def glitch_filter_run(ticks, line_transitions, end_cycle=None):
         tick = index < len(tick_list) and tick_list[index] == cycle
         if tick:
             index += 1
+        set_high = set_index < len(set_list) and set_list[set_index] == cycle
+        if set_high:
+            set_index += 1
         sync = line_in.at(cycle)
         out.append((cycle, filt.output(sync)))
-        filt.step(sync, tick, line_in.at(cycle - 1))
+        filt.step(sync, tick, line_in.at(cycle - 1), set_high)
         if not filt.flip_wait:
             out.append((cycle + 1, filt.line_q))
     return normalize(out)
@@ -330,16 +363,26 @@ class _RxEngine:
     the receiver's line from the glitch filter (channel) or a list, the active
     configuration from adoption (channel) or a schedule (receiver alone)."""
 
-    def __init__(self, oversample, acc_w, ts_of):
+    def __init__(self, oversample, acc_w, ts_of, stop_ref=True):
         self.os = oversample
         self.half = oversample // 2
         self.acc_w = acc_w
         self.ts_of = ts_of
+        # The rule for S, STOP_REF_RULES: True or "bound" spec 4.3's (shift
+        # = bound - est); for the self-check's comparisons only, "base"
+        # (shift = base - est, S from the frame's base edge) and False or
+        # None (S the last stop sample tick whatever the shift).
+        self.stop_ref = STOP_REF_RULES[stop_ref]
         self.frames = []
         self.dropped = []           # frames dropped across an arm, in line order
         self.false_starts = []
         # (HUNT->START cycle, lead): the 8x start estimate (spec 4.3), 0 at 16x
         self.starts = []
+        # (HUNT->START cycle, shift) at 8x: bound - est of each start (the
+        # shift of the rule for S, stop_ref)
+        self.shifts = []
+        # the 8x stop reference ticks S of the frames followed (spec 4.3)
+        self.stop_ref_ticks = []
         # 8x samples settled by the next clock sample (spec 4.3): (cycle of
         # that sample, "data", bit index, value at the tick, settled value),
         # (cycle, "parity", value at the tick, settled value) or (cycle,
@@ -350,8 +393,12 @@ class _RxEngine:
         # first or second stop, value at the tick, settled value).
         self.late_stops = []
         # Completions with the last stop sample 1 on a low filtered line
-        # (spec 4.3, STOP1 and STOP2): LINE_WAIT, not HUNT.
-        self.stop_high_line_low = []
+        # (spec 4.3, STOP1 and STOP2), OVERSAMPLE 8: the receiver goes to
+        # HUNT and sets the glitch filter (filt_set_o high in that cycle).
+        # One list under three names: the cycles with filt_set_o high.
+        self.set_cycles = []
+        self.stop_sets = self.set_cycles
+        self.stop_high_line_low = self.set_cycles
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
         self.adopt_changed = []     # per adoption: the settings changed
@@ -386,18 +433,25 @@ class _RxEngine:
         filt = GlitchFilter()
         idle_ticks, edge_reg = 0, 0
         # 8x vote: hist[0] the newest tick sample, phist[k] the clock sample
-        # before hist[k]; age counts ticks from the first low tick sample at
-        # or after the start edge the edge register takes (edge_new: it
-        # loaded and no tick has taken it yet), next_age from the one at or
-        # after the next edge (next_wait: the register loaded and no tick has
-        # taken a next edge since; next_new: one fell and no tick has taken
-        # it yet)
+        # before hist[k], hist_ticks the cycles of hist[0] and hist[1] (None
+        # before the first ticks), whose next cycles' sync are the clock
+        # samples after them (nhist: n0 and nhist[1], reset 1); age counts
+        # ticks from the first tick at or after the start edge the edge
+        # register takes, whatever it samples (edge_new: it loaded and no
+        # tick has taken it yet), next_age from the one at or after the next
+        # edge (next_wait: the register loaded and no tick has taken a next
+        # edge since; next_new: one fell and no tick has taken it yet)
         hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], AGE_MAX, False
+        hist_ticks = [None, None]
         next_age, next_wait, next_new = AGE_MAX, False, False
-        # Where the start edge lies against the last stop sample tick S of a
-        # frame, decided on the tick that resets age; stop_recent: the last
-        # tick was S; stop_gap: sync high on S or on the tick after it.
+        # Where the start edge lies against the stop reference tick S of the
+        # frame (the tick of its last stop bit with tcnt == OS-1 - shift),
+        # decided on the tick that resets age; stop_recent: the last tick
+        # was S; stop_passed: S has come in the frame followed (the receiver
+        # is past it); stop_gap: sync high on S or on the tick after it;
+        # shift: bound - est of the frame, from its HUNT->START cycle.
         edge_in_frame, edge_at_stop, stop_recent, stop_gap = False, False, False, False
+        stop_passed, shift = False, 0
         # A newest run decided by the next cycle's sync (spec 4.3): None,
         # ("data", bit), ("parity",) or ("start",).
         late_fix = None
@@ -485,7 +539,12 @@ class _RxEngine:
             # -- sample value (spec 4.3): the filtered line at 16x; at 8x the
             # vote of this cycle's synchronized line and the four tick
             # samples before it
-            bv, newest = vote_os8(hist, phist, sync_now) if self.os == 8 else (line_now, False)
+            if self.os == 8:
+                after = [1 if tick_at is None else sync_levels.at(tick_at + 1)
+                         for tick_at in (hist_ticks[1], hist_ticks[0])]
+                bv, newest = vote_os8(hist, phist, sync_now, after)
+            else:
+                bv, newest = line_now, False
             # -- the newest run of the last sample tick, decided by this
             # cycle's sync (spec 4.3, OVERSAMPLE 8)
             late_false_start = False
@@ -522,9 +581,17 @@ class _RxEngine:
                     holds_start = adopting and not same
 
             new_state = state
-            # the frame's last stop sample tick S (spec 4.3): the first
-            # stop's with one stop bit, the second's with two
-            last_stop_tick = False
+            # the frame's stop reference tick S (spec 4.3): the tick of its
+            # last stop bit (the first stop's with one stop bit, the
+            # second's with two) on which tcnt == OS-1 - shift, its last stop
+            # sample tick for the frame placed at its bound edge. The strobe
+            # and second-stop decision cycles (tcnt 0) and a late false
+            # start's cycle hold no such tick.
+            ref_tcnt = self.os - 1 - shift
+            stop_ref_tick = (self.os == 8 and tick and stop_now is None
+                             and not late_false_start and not stop_passed
+                             and tcnt == ref_tcnt
+                             and (state == STOP2 or (state == STOP1 and not cur_cfg.two_stop)))
             # -- edge register (spec 4.4): a falling edge while edge_lock is 0,
             # in every state; a load in a ts_clear cycle is stale too. A load
             # sets the lock; a cycle with sync high clears it when high_ticks
@@ -535,7 +602,16 @@ class _RxEngine:
             # sample before it. A disabled channel has no ticks to judge a
             # high run by: the lock is 0 after each of its cycles, so the
             # first start edge after an enable is taken.
-            edge_load = sync_fall and not edge_lock
+            # At 8x a frame completion (the last stop decision, not a break)
+            # with its stop sample 1 on a low filtered line sets the glitch
+            # filter and clears the lock, and a falling edge in that cycle
+            # loads (spec 4.2 "Set", 4.3 STOP1, 4.4); the load sets the lock.
+            set_now = False
+            if self.os == 8 and stop_now is not None and not late_false_start:
+                which, kept, late = stop_now
+                last_stop = which == 2 or not cur_cfg.two_stop
+                set_now = last_stop and (sync_now if late else kept) == 1 and line_now == 0
+            edge_load = sync_fall and (not edge_lock or set_now)
             run_passed = sync_now == 1 and (
                 high_ticks == HIGH_TICKS_MAX
                 or (tick and high_ticks == HIGH_TICKS_MAX - 1 and high_early))
@@ -543,7 +619,7 @@ class _RxEngine:
                 new_lock = 0
             elif edge_load:
                 new_lock = 1
-            elif run_passed:
+            elif run_passed or set_now:
                 new_lock = 0
             else:
                 new_lock = edge_lock
@@ -612,10 +688,20 @@ class _RxEngine:
                     # picks, moved towards the flip from one long before
                     # it, but no more than two ticks past the bound (spec
                     # 4.3)
-                    est = start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap)
+                    base, bound, est = start_placement(age, next_age, edge_in_frame,
+                                                       edge_at_stop, stop_gap)
                     lead = est - FILTER_DELAY if self.os == 8 else 0
                     self.starts.append((cycle, lead))
                     if self.os == 8:
+                        # the frame's S is its last stop sample tick for
+                        # the frame placed at its bound edge
+                        shift, stop_passed = bound - est, False
+                        assert 0 <= shift <= SHIFT_MAX, f"8x shift {shift} in cycle {cycle}"
+                        if self.stop_ref == "base":
+                            shift = base - est
+                        elif self.stop_ref is None:
+                            shift = 0
+                        self.shifts.append((cycle, shift))
                         # a negative lead starts tcnt a full bit count short
                         assert LEAD_MIN <= lead <= LEAD_MAX, \
                             f"8x lead {lead} in the HUNT->START cycle {cycle}"
@@ -672,7 +758,6 @@ class _RxEngine:
                     # a stop sample tick: decided here at 16x; at 8x the vote
                     # and whether it is a newest run are kept for the next cycle
                     tcnt = 0
-                    last_stop_tick = state == STOP2 or not cur_cfg.two_stop
                     if state == STOP1:
                         frame.stop_tick_cycle = cycle
                     if self.os == 8:
@@ -687,6 +772,8 @@ class _RxEngine:
                     if line_now == 1:
                         new_state = HUNT
                     tcnt = 0
+            assert set_now == (bool(self.set_cycles) and self.set_cycles[-1] == cycle), \
+                f"set decided apart from the completion in cycle {cycle}"
             edge_reg, edge_cycle, edge_stale = new_edge, new_edge_cycle, new_edge_stale
             # The cycle after high_ticks reaches 3 under a lock decides the
             # release: it must be looked at.
@@ -694,16 +781,20 @@ class _RxEngine:
             high_ticks, edge_lock = new_high, new_lock
             # -- 8x vote registers: every tick, in every state
             if self.os == 8:
-                raw_edge = sync_now == 0 and (edge_load or edge_new)
+                # the start edge's first tick, whatever it samples
+                raw_edge = edge_load or edge_new
                 # the next edge: a falling edge on a high filtered line that
                 # the lock keeps out of the edge register, the first after
                 # the start edge (next_wait)
                 next_fall = sync_fall and line_now == 1 and not edge_load
-                next_edge = sync_now == 0 and next_wait and (next_fall or next_new)
+                next_edge = next_wait and (next_fall or next_new)
                 if tick and raw_edge:
-                    # the start edge's place against the last stop sample tick
-                    edge_at_stop = last_stop_tick or stop_recent
-                    edge_in_frame = not edge_at_stop and state in (DATA, PARITY, STOP1, STOP2)
+                    # the start edge's place against the stop reference tick:
+                    # on S or the tick after it, else before S (in the frame,
+                    # S not yet come), else later
+                    edge_at_stop = stop_ref_tick or stop_recent
+                    edge_in_frame = not edge_at_stop and not stop_passed \
+                        and state in (DATA, PARITY, STOP1, STOP2)
                 elif edge_load:
                     edge_in_frame = edge_at_stop = False
                 if tick:
@@ -711,11 +802,14 @@ class _RxEngine:
                     next_age = 0 if raw_edge or next_edge else min(next_age + 1, AGE_MAX)
                     hist = [sync_now] + hist[:3]
                     phist = [sync_levels.at(cycle - 1)] + phist[:3]
-                    if last_stop_tick:
+                    hist_ticks = [cycle, hist_ticks[0]]
+                    if stop_ref_tick:
                         stop_gap = sync_now == 1
+                        stop_passed = True
+                        self.stop_ref_ticks.append(cycle)
                     elif stop_recent:
                         stop_gap = stop_gap or sync_now == 1
-                    stop_recent = last_stop_tick
+                    stop_recent = stop_ref_tick
                 if tick and raw_edge:
                     edge_new = False
                 elif edge_load:
@@ -730,8 +824,8 @@ class _RxEngine:
             # -- glitch filter (spec 4.2), channel only: a tick or a
             # flip_wait cycle steps it; the cycle after either is looked at
             line_changed = False
-            if line_levels is None and (tick or filt.flip_wait):
-                filt.step(sync_now, tick, sync_levels.at(cycle - 1))
+            if line_levels is None and (tick or filt.flip_wait or set_now):
+                filt.step(sync_now, tick, sync_levels.at(cycle - 1), set_now)
                 line_next = filt.output(sync_levels.at(cycle + 1))
                 line_changed = line_next != line_now or bool(filt.flip_wait)
                 if line_next != line_now:
@@ -789,17 +883,22 @@ class _RxEngine:
                 candidates.append(adopt_list[adopt_index])
             following = min(candidates)
             cycle = max(cycle + 1, following) if following != NEVER else end_cycle
+        # the filtered line the receiver saw: the filter's output, or the
+        # line given
+        self.line_transitions = normalize(self.line_changes) if line_levels is None \
+            else list(line_levels.transitions)
         return self.frames
 
     # ------------------------------------------------------------- helpers
     def _after_frame(self, stop_sample, line_now, cycle):
         """The state after a completed frame (spec 4.3, STOP1 and STOP2):
-        HUNT only with the last stop sample 1 and the filtered line high; at
-        8x the vote can read a stop bit high while a pulse still delays the
-        filter's rise, and hunting then would start on that low level."""
+        HUNT with the last stop sample 1, LINE_WAIT with it 0. At 8x the
+        vote can read the last stop bit high before the filter has passed
+        it; the completion then sets the filter (a set cycle)."""
         if stop_sample == 1 and line_now == 0:
-            self.stop_high_line_low.append(cycle)
-        return HUNT if stop_sample == 1 and line_now == 1 else LINE_WAIT
+            assert self.os == 8, f"a 16x stop sample 1 on a low line in cycle {cycle}"
+            self.set_cycles.append(cycle)
+        return HUNT if stop_sample == 1 else LINE_WAIT
 
     @staticmethod
     def _classify(frame, cfg, data, parity_bit, stop_sample):
@@ -839,6 +938,9 @@ class RxModel:
         self.adopt_cycles = []
         self.dropped = []
         self.engine = None
+        # the rule for S (STOP_REF_RULES; other than spec 4.3's for the
+        # self-check's comparisons only)
+        self._stop_ref = True
 
     def set_cfg(self, cycle, ch_cfg):
         """ch_cfg (raw) is the pending copy, with its flag set, from ``cycle`` on."""
@@ -869,7 +971,7 @@ class RxModel:
         meta = normalize(transitions)
         # The second flop (sync) takes the first one's value one edge later.
         sync = Levels([(cycle + 1, level) for cycle, level in meta])
-        self.engine = _RxEngine(self.oversample, self.acc_w, ts_of)
+        self.engine = _RxEngine(self.oversample, self.acc_w, ts_of, self._stop_ref)
         acc = PhaseAccumulator(self.acc_w, 0)
         frames = self.engine.run(end_cycle, sync=sync, pending=self.pending,
                                  acc=acc, hit_of=hit_of, ts_clear=self.ts_clear,
@@ -879,16 +981,22 @@ class RxModel:
         self.dropped = self.engine.dropped
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
+        self.shifts = self.engine.shifts
+        self.stop_ref_ticks = self.engine.stop_ref_ticks
         self.late_fixes = self.engine.late_fixes
         self.late_stops = self.engine.late_stops
         self.line_changes = self.engine.line_changes
+        self.line_transitions = self.engine.line_transitions
+        self.set_cycles = self.engine.set_cycles
+        self.stop_sets = self.engine.stop_sets
         self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
 
 
 class UartRxModel:
     """ot_uart_rx alone: tick_i, line_i (filtered), sync_i, cfg_i and hit_i
-    given per cycle as lists and schedules."""
+    given per cycle as lists and schedules; line_i given, or the glitch
+    filter's output with the receiver's sets (filt_set_o) fed back."""
 
     def __init__(self, oversample=16):
         self.oversample = oversample
@@ -904,21 +1012,32 @@ class UartRxModel:
         expanded to its three-cycle window (see RxModel.run). Dropped frames
         go to ``self.dropped``; the frame register's discard is FrameRegister's.
         adopt_cycles: cycles with adopt_i high (no start in them);
-        capture_at(cycle): capture_i (None: 0)."""
+        capture_at(cycle): capture_i (None: 0). line_transitions None: line_i
+        is ot_glitch_filter's output for sync_i and tick_i (spec 4.2) with
+        set_i the receiver's filt_set_o, as in the channel; a list: line_i
+        as given (the sets are still the receiver's output). After the run
+        ``line_transitions`` holds the line the receiver saw and
+        ``set_cycles`` (also ``stop_sets``) the cycles with filt_set_o high."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         self.engine = _RxEngine(self.oversample, ACC_W, ts_of)
         schedule = sorted(cfg_schedule, key=lambda item: item[0])
         frames = self.engine.run(end_cycle, ticks=sorted(ticks),
-                                 line=Levels(line_transitions),
+                                 line=None if line_transitions is None
+                                 else Levels(line_transitions),
                                  sync=Levels(sync_transitions),
                                  cfg_schedule=schedule, hit_at=hit_at,
                                  ts_clear=self.ts_clear, adopt_at=adopt_cycles,
                                  capture_at=capture_at)
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
+        self.shifts = self.engine.shifts
+        self.stop_ref_ticks = self.engine.stop_ref_ticks
         self.late_fixes = self.engine.late_fixes
         self.late_stops = self.engine.late_stops
         self.dropped = self.engine.dropped
+        self.line_transitions = self.engine.line_transitions
+        self.set_cycles = self.engine.set_cycles
+        self.stop_sets = self.engine.stop_sets
         self.stop_high_line_low = self.engine.stop_high_line_low
         return frames
 
@@ -978,10 +1097,14 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # its prev is sync_prev. The 8x vote: hist, phist, age and enew, nage
     # (next_age), nwait (next_wait), nnew (next_new), the start edge's place
     # einf (edge_in_frame) and eats (edge_at_stop), srec (the last tick was
-    # the last stop sample tick S) and sgap (stop_gap).
+    # the stop reference tick S), spast (S has come since the HUNT->START
+    # cycle), sgap (stop_gap) and shift (bound - est of the frame); nhist
+    # (nhist[0], nhist[1]) the clock samples after hist[0] and hist[1],
+    # with tick_q the tick of the previous cycle.
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
-                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), age=7, enew=0, nage=7, nwait=0, nnew=0,
-                einf=0, eats=0, srec=0, sgap=0,
+                hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), nhist=(1, 1), tick_q=0,
+                age=7, enew=0, nage=7, nwait=0, nnew=0,
+                einf=0, eats=0, srec=0, sgap=0, spast=0, shift=0,
                 fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
@@ -989,8 +1112,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     clears = set(ts_clear)
     valid_trace, taken, discarded, start_loads, false_starts = [], [], [], [], []
     # (HUNT->START cycle, lead), the ticks that reset the 8x age and those
-    # that take a next edge, and the last stop sample ticks S
+    # that take a next edge, the last stop sample ticks, the stop reference
+    # ticks S and (HUNT->START cycle, shift)
     starts, age_resets, next_resets, last_stop_ticks = [], [], [], []
+    stop_ref_ticks, shifts = [], []
     active = ChCfg()
     last_adopt = -1
     frames, adopts, frame, dropped, edge_loads = [], [], None, [], []
@@ -1004,8 +1129,13 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # Edge loads that a lock judged by high runs alone would have kept out:
     # (cycle, enable), let in by the disabled cycles before them.
     unlocked_loads = []
-    # Completions with the last stop sample 1 on a low filtered line.
+    # Completions with the last stop sample 1 on a low filtered line: the
+    # 8x set cycles (filt_set_o).
     stop_high_line_low = []
+    # 8x sample ticks whose vote kept a run of three votes (not the newest)
+    # with the other level on the clock before it and its own on the clock
+    # after it: (cycle, state).
+    kept_by_after = []
     # 8x stop samples settled by the next clock sample: (decision cycle,
     # 1 or 2, value at the tick, settled value).
     late_stops = []
@@ -1028,16 +1158,25 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         newest = False
         if oversample == 8:
             hist, phist = regs["hist"], regs["phist"]
+            # n0: the clock sample after hist[0]
+            n0 = regs["sync"] if regs["tick_q"] else regs["nhist"][0]
+            after = (regs["nhist"][1], n0)
             votes = (hist[3], hist[2], hist[1], hist[0], regs["sync"])
             bv = int(sum(votes) >= 3)
             carried = sum(1 for vote in votes if vote == bv)
+            sampled = tick and (
+                (regs["state"] == START and regs["tcnt"] == half - 1)
+                or (regs["state"] in (DATA, PARITY, STOP1, STOP2)
+                    and regs["tcnt"] == oversample - 1))
             for first in range(3):
                 if carried == 3 and votes[first:first + 3] == (bv,) * 3 \
                         and (phist[3], phist[2], phist[1])[first] != bv:
                     if first == 2:
                         newest = True       # decided by the next cycle's sync
-                    else:
+                    elif after[first] != bv:
                         bv ^= 1
+                    elif sampled:
+                        kept_by_after.append((cycle, regs["state"]))
                     break
         else:
             bv = line
@@ -1086,120 +1225,6 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["fv"], nxt["freg"] = 0, None
         if regs["dd"] and not gate:
             frame.data_done_cycle = cycle
-        # 8x start estimate (spec 4.3): a tick resets the age on the first low
-        # tick sample at or after the start edge the edge register takes
-        # (loaded in this cycle, or loaded before with enew still set).
-        load_now = regs["sync"] == 0 and regs["sync_prev"] == 1 and not regs["lock"]
-        raw_edge = regs["sync"] == 0 and (load_now or regs["enew"])
-        if tick and oversample == 8 and not raw_edge and regs["sync"] == 0 \
-                and regs["hist"][:3] == (1, 1, 1):
-            kept_runs.append(cycle)
-        if tick and raw_edge:
-            nxt["enew"] = 0
-            age_resets.append(cycle)
-        elif load_now:
-            nxt["enew"] = 1
-        # The next edge: a falling edge while the lock holds the edge
-        # register, on a high filtered line; only the first one after each
-        # load counts (nwait), on its first low tick sample.
-        locked_fall = regs["sync"] == 0 and regs["sync_prev"] == 1 and regs["lock"] and line
-        takes_next = tick and regs["sync"] == 0 and regs["nwait"] and (locked_fall or regs["nnew"])
-        if takes_next:
-            next_resets.append(cycle)
-        if load_now:
-            nxt["nwait"], nxt["nnew"] = 1, 0
-        elif takes_next:
-            nxt["nwait"], nxt["nnew"] = 0, 0
-        elif locked_fall and regs["nwait"]:
-            nxt["nnew"] = 1
-        # S: the stop sample tick of the frame's last stop bit.
-        at_s = bool(tick) and regs["tcnt"] == oversample - 1 and (
-            state == STOP2 or (state == STOP1 and not cfg.two_stop))
-        if at_s:
-            last_stop_ticks.append(cycle)
-        if tick and raw_edge:
-            nxt["eats"] = int(at_s or bool(regs["srec"]))
-            nxt["einf"] = int(not nxt["eats"] and state in (DATA, PARITY, STOP1, STOP2))
-        elif load_now:
-            nxt["eats"] = nxt["einf"] = 0
-        total = regs["acc"] + cfg.baud_inc
-        nxt["acc"] = total % (1 << acc_w)
-        nxt["tick"] = total >> acc_w
-        cnt, line_q = regs["cnt"], regs["line"]
-        if regs["fw"]:
-            nxt["fw"] = 0
-            if regs["sync"] != line_q:
-                line_q = regs["sync"]
-                cnt = 3 if line_q else 0
-        if tick:
-            toward = 1 - line_q
-            cnt_next = min(cnt + 1, 3) if regs["sync"] else max(cnt - 1, 0)
-            if cnt_next == 3 * toward and regs["pre"][1] == toward:
-                line_q, cnt = toward, cnt_next
-            elif cnt_next == 3 * toward:
-                cnt = 2 if toward else 1
-                nxt["fw"] = 1
-            else:
-                cnt = cnt_next
-            nxt["pre"] = (regs["sync_prev"], regs["pre"][0])
-            if oversample == 8:
-                hist = regs["hist"]
-                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 7)
-                nxt["nage"] = 0 if raw_edge or takes_next else min(regs["nage"] + 1, 7)
-                nxt["srec"] = int(at_s)
-                if at_s:
-                    nxt["sgap"] = regs["sync"]
-                elif regs["srec"]:
-                    nxt["sgap"] = regs["sgap"] | regs["sync"]
-                nxt["hist"] = (regs["sync"],) + hist[:3]
-                nxt["phist"] = (regs["sync_prev"],) + regs["phist"][:3]
-        nxt["cnt"], nxt["line"] = cnt, line_q
-        # Start edge (spec 4.4): high counts tick samples of the high run of
-        # sync, early tells that run began before its first tick sample, lock
-        # holds off loads from a load until that run passes, and is 0 after
-        # every cycle of a disabled channel. tick_lock is the lock judged by
-        # high runs alone, for the self-check's count of the loads that only
-        # the disabled cycles let in.
-        fall = regs["sync"] == 0 and regs["sync_prev"] == 1
-        run_passed = regs["sync"] and (
-            regs["high"] == HIGH_TICKS_MAX
-            or (tick and regs["high"] == HIGH_TICKS_MAX - 1 and regs["early"]))
-        if not regs["sync"]:
-            nxt["high"] = 0
-        elif tick:
-            nxt["high"] = min(regs["high"] + 1, HIGH_TICKS_MAX)
-        if tick and regs["sync"] and regs["high"] == 0:
-            nxt["early"] = regs["sync_prev"]
-        if run_passed:
-            nxt["lock"] = 0
-            if regs["lock"] and regs["high"] != HIGH_TICKS_MAX:
-                early_releases.append(cycle)
-        if fall and not regs["lock"]:
-            nxt["lock"] = 1
-        if not cfg.enable:
-            nxt["lock"] = 0
-        if fall and not regs["tick_lock"]:
-            nxt["tick_lock"] = 1
-        elif run_passed:
-            nxt["tick_lock"] = 0
-        if fall and not regs["lock"] and regs["tick_lock"]:
-            unlocked_loads.append((cycle, int(bool(cfg.enable))))
-        if fall and not regs["lock"]:
-            nxt["edge"] = ts_of(cycle) % (1 << TS_W)
-            nxt["estale"] = int(clear)
-            nxt["ecyc"] = cycle
-            edge_loads.append(cycle)
-            if state == START:
-                start_loads.append(cycle)
-            if state == LINE_WAIT:
-                line_wait_edges.append(cycle)
-        else:
-            nxt["estale"] = int(regs["estale"] or clear)
-            if fall and state == LINE_WAIT:
-                line_wait_held.append(cycle)
-        if state == LINE_WAIT and regs["sync"] == 1 and regs["sync_prev"] == 0:
-            line_wait_pulses.append(cycle)
-
         # The stop decisions: at the tick at 16x, in the cycle after it at 8x.
         def complete(stop_sample):
             """The frame completes in this cycle; the next state after a
@@ -1213,9 +1238,11 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 frames.append(frame)
                 assert not regs["fv"] or ready_now, "frame register overwritten"
                 nxt["fv"], nxt["freg"] = 1, frame
-            if stop_sample and not line:
+            if oversample == 8 and stop_sample and not line:
+                # the vote read the stop bit high before the filter passed
+                # it: set the filter, clear the edge lock
                 stop_high_line_low.append(cycle)
-            return HUNT if stop_sample and line else LINE_WAIT
+            return HUNT if stop_sample else LINE_WAIT
 
         def strobe(stop_sample):
             """The stop strobe: classification, hit, trigger, capt; the next state."""
@@ -1283,6 +1310,11 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     # tcnt = 8 + lead for a negative lead
                     nxt["tcnt"] = oversample + lead if lead < 0 else lead
                     starts.append((cycle, lead))
+                    # the ticks the samples lie after the bound edge (limit);
+                    # the frame's S is not yet come
+                    nxt["shift"], nxt["spast"] = limit - (lead + 2), 0
+                    assert 0 <= nxt["shift"] <= 2, f"8x shift {nxt['shift']} in cycle {cycle}"
+                    shifts.append((cycle, nxt["shift"]))
                 else:
                     starts.append((cycle, 0))
         elif state == LINE_WAIT:
@@ -1339,6 +1371,145 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     nxt["sdue"] = (2, bv, newest)
                 else:
                     nxt["state"] = second(bv)
+        # filt_set_o: this cycle completes a frame on a low filtered line
+        # with its last stop sample 1 (8x)
+        filt_set = bool(stop_high_line_low) and stop_high_line_low[-1] == cycle
+        # 8x start estimate (spec 4.3): a tick resets the age on the first
+        # tick at or after the start edge the edge register takes (loaded in
+        # this cycle, or loaded before with enew still set), whatever it
+        # samples. A set cycle loads on a falling edge whatever the lock.
+        load_now = regs["sync"] == 0 and regs["sync_prev"] == 1 and (
+            not regs["lock"] or filt_set)
+        raw_edge = load_now or regs["enew"]
+        if tick and oversample == 8 and not raw_edge and regs["sync"] == 0 \
+                and regs["hist"][:3] == (1, 1, 1):
+            kept_runs.append(cycle)
+        if tick and raw_edge:
+            nxt["enew"] = 0
+            age_resets.append(cycle)
+        elif load_now:
+            nxt["enew"] = 1
+        # The next edge: a falling edge while the lock holds the edge
+        # register, on a high filtered line; only the first one after each
+        # load counts (nwait), on its first tick, whatever it samples.
+        locked_fall = regs["sync"] == 0 and regs["sync_prev"] == 1 and regs["lock"] and line
+        takes_next = tick and regs["nwait"] and (locked_fall or regs["nnew"])
+        if takes_next:
+            next_resets.append(cycle)
+        if load_now:
+            nxt["nwait"], nxt["nnew"] = 1, 0
+        elif takes_next:
+            nxt["nwait"], nxt["nnew"] = 0, 0
+        elif locked_fall and regs["nwait"]:
+            nxt["nnew"] = 1
+        # The stop sample tick of the frame's last stop bit, and S, its stop
+        # reference tick: the tick of that bit with tcnt == 7 - shift (8x).
+        last_bit = state == STOP2 or (state == STOP1 and not cfg.two_stop)
+        if tick and regs["tcnt"] == oversample - 1 and last_bit:
+            last_stop_ticks.append(cycle)
+        at_s = oversample == 8 and bool(tick) and last_bit \
+            and regs["tcnt"] == oversample - 1 - regs["shift"]
+        if at_s:
+            stop_ref_ticks.append(cycle)
+            nxt["spast"] = 1
+        if tick and raw_edge:
+            # on S or the tick after it; before S: in the frame, S not yet come
+            nxt["eats"] = int(at_s or bool(regs["srec"]))
+            nxt["einf"] = int(not nxt["eats"] and not regs["spast"]
+                              and state in (DATA, PARITY, STOP1, STOP2))
+        elif load_now:
+            nxt["eats"] = nxt["einf"] = 0
+        total = regs["acc"] + cfg.baud_inc
+        nxt["acc"] = total % (1 << acc_w)
+        nxt["tick"] = total >> acc_w
+        cnt, line_q = regs["cnt"], regs["line"]
+        if filt_set:
+            # the set: saturated high, no waiting flip, before the tick
+            cnt, line_q = 3, 1
+            nxt["fw"] = 0
+        elif regs["fw"]:
+            nxt["fw"] = 0
+            if regs["sync"] != line_q:
+                line_q = regs["sync"]
+                cnt = 3 if line_q else 0
+        if tick:
+            toward = 1 - line_q
+            cnt_next = min(cnt + 1, 3) if regs["sync"] else max(cnt - 1, 0)
+            if cnt_next == 3 * toward and regs["pre"][1] == toward:
+                line_q, cnt = toward, cnt_next
+            elif cnt_next == 3 * toward:
+                cnt = 2 if toward else 1
+                nxt["fw"] = 1
+            else:
+                cnt = cnt_next
+            nxt["pre"] = (regs["sync_prev"], regs["pre"][0])
+            if oversample == 8:
+                hist = regs["hist"]
+                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 7)
+                nxt["nage"] = 0 if raw_edge or takes_next else min(regs["nage"] + 1, 7)
+                nxt["srec"] = int(at_s)
+                if at_s:
+                    nxt["sgap"] = regs["sync"]
+                elif regs["srec"]:
+                    nxt["sgap"] = regs["sgap"] | regs["sync"]
+                nxt["hist"] = (regs["sync"],) + hist[:3]
+                nxt["phist"] = (regs["sync_prev"],) + regs["phist"][:3]
+        if oversample == 8:
+            # nhist[0] <= sync in a cycle after a tick; nhist[1] <= n0 on a tick
+            n0 = regs["sync"] if regs["tick_q"] else regs["nhist"][0]
+            nxt["nhist"] = (regs["sync"] if regs["tick_q"] else regs["nhist"][0],
+                            n0 if tick else regs["nhist"][1])
+        nxt["tick_q"] = tick
+        nxt["cnt"], nxt["line"] = cnt, line_q
+        # Start edge (spec 4.4): high counts tick samples of the high run of
+        # sync, early tells that run began before its first tick sample, lock
+        # holds off loads from a load until that run passes, and is 0 after
+        # every cycle of a disabled channel. tick_lock is the lock judged by
+        # high runs alone, for the self-check's count of the loads that only
+        # the disabled cycles let in.
+        fall = regs["sync"] == 0 and regs["sync_prev"] == 1
+        run_passed = regs["sync"] and (
+            regs["high"] == HIGH_TICKS_MAX
+            or (tick and regs["high"] == HIGH_TICKS_MAX - 1 and regs["early"]))
+        if not regs["sync"]:
+            nxt["high"] = 0
+        elif tick:
+            nxt["high"] = min(regs["high"] + 1, HIGH_TICKS_MAX)
+        if tick and regs["sync"] and regs["high"] == 0:
+            nxt["early"] = regs["sync_prev"]
+        if run_passed:
+            nxt["lock"] = 0
+            if regs["lock"] and regs["high"] != HIGH_TICKS_MAX:
+                early_releases.append(cycle)
+        if filt_set:
+            nxt["lock"] = 0
+        loads = fall and (not regs["lock"] or filt_set)
+        if loads:
+            nxt["lock"] = 1
+        if not cfg.enable:
+            nxt["lock"] = 0
+        if fall and (not regs["tick_lock"] or filt_set):
+            nxt["tick_lock"] = 1
+        elif run_passed or filt_set:
+            nxt["tick_lock"] = 0
+        if loads and regs["tick_lock"] and not filt_set:
+            unlocked_loads.append((cycle, int(bool(cfg.enable))))
+        if loads:
+            nxt["edge"] = ts_of(cycle) % (1 << TS_W)
+            nxt["estale"] = int(clear)
+            nxt["ecyc"] = cycle
+            edge_loads.append(cycle)
+            if state == START:
+                start_loads.append(cycle)
+            if state == LINE_WAIT:
+                line_wait_edges.append(cycle)
+        else:
+            nxt["estale"] = int(regs["estale"] or clear)
+            if fall and state == LINE_WAIT:
+                line_wait_held.append(cycle)
+        if state == LINE_WAIT and regs["sync"] == 1 and regs["sync_prev"] == 0:
+            line_wait_pulses.append(cycle)
+
         if flag and state == LINE_WAIT:
             line_wait_pending.append(cycle)
         if adopt_now:
@@ -1346,8 +1517,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             last_adopt = cycle
             adopts.append(cycle)
         # keep the synchronizer values of this cycle; the rest advance
-        for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "age", "enew",
-                    "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "fix", "sdue",
+        for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "nhist", "tick_q",
+                    "age", "enew",
+                    "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "spast", "shift",
+                    "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
                     "par",
@@ -1360,9 +1533,11 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      line_wait_pending=line_wait_pending, line_wait_pulses=line_wait_pulses,
                      edge_loads=edge_loads, start_loads=start_loads, false_starts=false_starts,
                      starts=starts, age_resets=age_resets, next_resets=next_resets,
-                     last_stop_ticks=last_stop_ticks,
+                     last_stop_ticks=last_stop_ticks, stop_ref_ticks=stop_ref_ticks,
+                     shifts=shifts,
                      ticks=ticks_seen, sync=sync_seen, line=line_seen,
                      kept_runs=kept_runs, stop_high_line_low=stop_high_line_low,
+                     set_cycles=stop_high_line_low, kept_by_after=kept_by_after,
                      late_stops=late_stops,
                      unlocked_loads=unlocked_loads,
                      valid=valid_trace, taken=taken, discarded=discarded)
@@ -1379,10 +1554,16 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
     """Runs both implementations; frames (completed and dropped), adoptions,
     the receiver state and frame_valid in every cycle, and the frames taken
     from and discarded in the frame register must agree. ts_clear and
-    arm_cycles as for RxModel.run. Returns the per-clock trace (with the
-    FrameRegister under "register") and the completed frames."""
+    arm_cycles as for RxModel.run. At 8x the event model also runs with S
+    the last stop sample tick whatever the shift and with S from the base
+    edge (_shift_zero_check).
+    Returns the per-clock trace (with the FrameRegister under "register")
+    and the completed frames."""
     got = model.run(transitions, end, ts_of, ts_clear_cycles=ts_clear, arm_cycles=arm_cycles,
                     capture_at=capture, fire_at=fire)
+    if model.oversample == 8:
+        _shift_zero_check(trial, model, transitions, end, ts_of, ts_clear, arm_cycles,
+                          capture, fire)
     trace = {}
     want, adopts, want_dropped = _brute_channel(
         transitions, sorted(pend, key=lambda p: p[0]), end, oversample, ts_of,
@@ -1400,11 +1581,21 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
     assert model.adopt_cycles == adopts, (trial, model.adopt_cycles, adopts)
     assert model.engine.starts == trace["starts"], (trial, "starts or leads differ",
                                                     model.engine.starts, trace["starts"])
+    assert model.engine.shifts == trace["shifts"], (trial, "shifts differ",
+                                                    model.engine.shifts, trace["shifts"])
+    assert model.engine.stop_ref_ticks == trace["stop_ref_ticks"], (
+        trial, "stop reference ticks differ", model.engine.stop_ref_ticks,
+        trace["stop_ref_ticks"])
     assert model.engine.late_stops == trace["late_stops"], (
         trial, "settled stop samples differ", model.engine.late_stops, trace["late_stops"])
-    assert model.engine.stop_high_line_low == trace["stop_high_line_low"], (
-        trial, "completions on a low line differ", model.engine.stop_high_line_low,
-        trace["stop_high_line_low"])
+    assert model.set_cycles == trace["set_cycles"], (
+        trial, "set cycles (completions on a low line) differ", model.set_cycles,
+        trace["set_cycles"])
+    assert model.stop_high_line_low is model.set_cycles is model.stop_sets
+    # the filtered line the receiver saw, in every cycle
+    line_levels = Levels(model.line_transitions)
+    for cycle, level in enumerate(trace["line"]):
+        assert line_levels.at(cycle) == level, (trial, "filtered line differs", cycle)
     for label, mine_list, ref_list in (("frames", got, want),
                                        ("dropped", model.dropped, want_dropped)):
         assert len(mine_list) == len(ref_list), (trial, label, len(mine_list), len(ref_list))
@@ -1419,6 +1610,82 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
         assert changes[index][1] == state, (
             trial, cycle, STATE_NAMES[changes[index][1]], STATE_NAMES[state])
     return trace, got
+
+
+def _shift_zero_check(trial, model, transitions, end, ts_of, ts_clear, arm_cycles, capture,
+                      fire):
+    """Frames behind a frame whose S two rules put on the same tick behave
+    the same under both: the 8x run ``model`` (RxModel, run) against the
+    event model on the same stimulus with S the last stop sample tick
+    (rule None: the same S for a frame with shift 0) and with S from the
+    frame's base edge (rule "base", shift base - est: the same S for a
+    frame whose Y is its Z). Each agrees with ``model`` in every start
+    (cycle, lead), frame, dropped frame, false start, set cycle and
+    filtered line up to the first start that differs, and that start
+    follows a frame whose shift differs between the two rules. Counts, in
+    _shift_zero_check.cover, the runs, the starts by shift, the runs with
+    a shifted frame, the starts behind a shifted frame, the starts whose
+    shift the base rule gives otherwise, and the runs that differ under
+    each rule ("runs_that_differ", "runs_that_differ_base")."""
+    cover = _shift_zero_check.cover
+    new_frames = model.engine.frames
+    shift_of = dict(model.shifts)
+    cover["runs"] += 1
+    for _, shift in model.shifts:
+        cover[f"shift_{shift}"] += 1
+    shifted = [cycle for cycle, shift in model.shifts if shift]
+    cover["runs_with_shift"] += bool(shifted)
+    cover["starts_behind_shift"] += sum(1 for index in range(1, len(model.starts))
+                                        if shift_of[model.starts[index - 1][0]])
+
+    def fields(frame):
+        return tuple(getattr(frame, name) for name in FIELDS_CMP)
+
+    for rule, suffix in ((None, ""), ("base", "_base")):
+        old = RxModel(model.oversample, model.acc_w)
+        old._stop_ref = rule
+        for item in model.pending:
+            old.set_cfg(*item)
+        old_frames = old.run(transitions, end, ts_of, ts_clear_cycles=ts_clear,
+                             arm_cycles=arm_cycles, capture_at=capture, fire_at=fire)
+        old_shift_of = dict(old.shifts)
+        if rule == "base":
+            cover["starts_base_shift_differs"] += sum(
+                1 for cycle, shift in model.shifts
+                if cycle in old_shift_of and old_shift_of[cycle] != shift)
+        starts_new, starts_old = model.starts, old.starts
+        diverge = next((index for index, (mine, ref) in enumerate(zip(starts_new, starts_old))
+                        if mine != ref), min(len(starts_new), len(starts_old)))
+        if diverge == len(starts_new) == len(starts_old):
+            horizon = end
+        else:
+            behind = starts_new[diverge - 1][0] if diverge > 0 else None
+            assert diverge > 0 and shift_of[behind] != old_shift_of[behind], (
+                trial, f"a start behind a frame whose S rule {rule} puts on the same tick "
+                "differs", diverge, starts_new, starts_old, model.shifts, old.shifts)
+            cover[f"runs_that_differ{suffix}"] += 1
+            # everything before the later of the two differing starts agrees
+            horizon = min(item[0] for item in (starts_new[diverge:diverge + 1]
+                                               + starts_old[diverge:diverge + 1]))
+        for label, mine, ref in (
+                ("frames", new_frames, old_frames), ("dropped", model.dropped, old.dropped)):
+            mine = [fields(f) for f in mine if f.start_cycle < horizon]
+            ref = [fields(f) for f in ref if f.start_cycle < horizon]
+            assert mine == ref, (trial, f"{label} differ from rule {rule} before they may",
+                                 mine, ref)
+        for label, mine, ref in (("false starts", model.false_starts, old.false_starts),
+                                 ("set cycles", model.set_cycles, old.set_cycles),
+                                 ("filtered line", model.line_transitions,
+                                  old.line_transitions)):
+            mine = [item for item in mine
+                    if (item[0] if isinstance(item, tuple) else item) < horizon]
+            ref = [item for item in ref
+                   if (item[0] if isinstance(item, tuple) else item) < horizon]
+            assert mine == ref, (trial, f"{label} differ from rule {rule} before they may",
+                                 mine, ref)
+
+
+_shift_zero_check.cover = Counter()
 
 
 def _resync_stream(rng, cfg, oversample, end):
@@ -1472,8 +1739,8 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
     bit time, a filtered-out pulse inside it, a falling edge in it that
     edge_lock keeps out of the edge register (an edge loaded in it is
     counted too), an adoption held off by it, a good frame right after
-    it, and LINE_WAIT entered after a last stop sample of 1 on a low
-    filtered line (8x)."""
+    it, and the 8x set cycles (a last stop sample of 1 on a low filtered
+    line, which goes to HUNT)."""
     states = trace["states"]
     runs, start = [], None
     for cycle, state in enumerate(states):
@@ -1491,7 +1758,7 @@ def _line_wait_cover(trace, frames, oversample, bit_cycles, cover):
         if following and following[0].good:
             cover["good_frame_after"] += 1
     cover["edge_loaded"] += len(trace["line_wait_edges"])
-    cover["stop_high_line_low"] += len(trace["stop_high_line_low"])
+    cover["set_cycles"] += len(trace["set_cycles"])
     cover["edge_held"] += len(trace["line_wait_held"])
     cover["adopted_in_line_wait"] += bool(trace["line_wait_pending"])
 
@@ -1752,37 +2019,45 @@ PLACE_ROWS = ("before_s_high", "near_s", "later")
 def _start_placements(trace):
     """Spec 4.3's placement table read directly from a per-clock trace, in
     tick indices, for every HUNT->START cycle H: E the last tick before H, A
-    the first low tick sample at or after the start edge (the last load of
-    the edge register before H whose first low tick sample is on E or
+    the first tick at or after the start edge, whatever it samples (the
+    last load of the edge register before H whose first tick is on E or
     before), B the one at or after the next edge (the first falling edge of
     sync after that load with the filtered line high, which the lock kept
-    out of the register) if that is on E or before, else A; S the last stop
-    sample ticks of the frames (trace "last_stop_ticks"). The row
-    (PLACE_ROWS): "near_s" for A on S or on the tick after S; for A in
-    DATA, PARITY, STOP1 or STOP2 "before_s_high" with sync high on the last
+    out of the register) if that is on E or before, else A; S the stop
+    reference ticks of the frames before: a frame's last stop sample tick
+    (trace "last_stop_ticks") less its shift, the ticks from Z to where
+    its own samples were placed (0..2). The row (PLACE_ROWS): "near_s" for A on S
+    or on the tick after S; for A in DATA, PARITY, STOP1 or STOP2 with the
+    S of that frame not yet come "before_s_high" with sync high on the last
     S up to E or on the tick after it (up to E), else "near_s"; otherwise,
-    or after a later load whose first low tick sample has not come,
-    "later". Y and Z by the row, the samples placed for max(Y, min(E - 4,
-    Z + 2)); A and B at most seven ticks before E, as far as the 3-bit ages
-    reach. Returns {H: dict(row, E, A, B, Y, placed, est)}."""
+    or after a later load whose first tick has not come, "later". Y and Z
+    by the row, the samples placed for max(Y, min(E - 4, Z + 2)); A and B at
+    most seven ticks before E, as far as the 3-bit ages reach. The S ticks
+    so found must be the trace's "stop_ref_ticks". Returns {H: dict(row, E,
+    A, B, Y, Z, placed, est, shift)}."""
     from bisect import bisect_left
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
     sync, line, states = trace["sync"], trace["line"], trace["states"]
     loads = trace["edge_loads"]
     load_set = set(loads)
-    stops = [bisect_left(ticks, cycle) for cycle in trace["last_stop_ticks"]]
-    stop_set = set(stops)
-
-    def first_low(cycle):
+    # the first tick after each HUNT->START cycle, and each frame's last
+    # stop sample tick by the start it follows
+    start_ticks = [bisect_left(ticks, start) for start, _ in trace["starts"]]
+    sample_stop_of = {}
+    for cycle in trace["last_stop_ticks"]:
         index = bisect_left(ticks, cycle)
-        while index < len(ticks) and sync[ticks[index]]:
-            index += 1
-        return index
+        sample_stop_of[bisect_right(start_ticks, index) - 1] = index
+    # S of each frame before the start looked at, in tick indices: its last
+    # stop sample tick less its shift
+    stops, stop_set = [], set()
+
+    def first_tick(cycle):
+        return bisect_left(ticks, cycle)
 
     out = {}
-    for start, _ in trace["starts"]:
+    for number, (start, _) in enumerate(trace["starts"]):
         last = bisect_left(ticks, start) - 1
-        earlier = [(first_low(cycle), cycle) for cycle in loads if cycle < start]
+        earlier = [(first_tick(cycle), cycle) for cycle in loads if cycle < start]
         taken = [item for item in earlier if item[0] <= last]
         row = "later"
         if taken:
@@ -1791,12 +2066,16 @@ def _start_placements(trace):
             falls = [cycle for cycle in range(load + 1, start)
                      if not sync[cycle] and sync[cycle - 1] and line[cycle]
                      and cycle not in load_set]
-            if falls and first_low(falls[0]) <= last:
-                first_b = first_low(falls[0])
+            if falls and first_tick(falls[0]) <= last:
+                first_b = first_tick(falls[0])
+            # the frame followed at A (the last start before it) past its S
+            owner = bisect_right(start_ticks, first_a) - 1
+            passed = owner >= 0 and any(start_ticks[owner] <= index < first_a
+                                        for index in stops)
             if not any(load < cycle < start for cycle in loads):
                 if first_a in stop_set or first_a - 1 in stop_set:
                     row = "near_s"
-                elif states[ticks[first_a]] in (DATA, PARITY, STOP1, STOP2):
+                elif states[ticks[first_a]] in (DATA, PARITY, STOP1, STOP2) and not passed:
                     recent = [index for index in stops if index <= last]
                     gap = bool(recent) and (sync[ticks[recent[-1]]] or (
                         recent[-1] + 1 <= last and sync[ticks[recent[-1] + 1]]))
@@ -1812,8 +2091,15 @@ def _start_placements(trace):
         else:
             follow, bound = first_a, first_a
         placed = max(follow, min(last - FLIP_AGE_MAX, bound + LATE_MAX))
-        out[start] = dict(row=row, E=last, A=first_a, B=first_b, Y=follow, placed=placed,
-                          est=last - placed)
+        assert 0 <= placed - bound <= LATE_MAX, ("placed more than two ticks after Z", start)
+        out[start] = dict(row=row, E=last, A=first_a, B=first_b, Y=follow, Z=bound,
+                          placed=placed, est=last - placed, shift=placed - bound)
+        if number in sample_stop_of:
+            stops.append(sample_stop_of[number] - (placed - bound))
+            stop_set.add(stops[-1])
+    got = [ticks[index] for index in stops]
+    assert got == trace["stop_ref_ticks"], ("stop reference ticks differ from the placement "
+                                            "table's", got, trace["stop_ref_ticks"])
     return out
 
 
@@ -1826,19 +2112,20 @@ def _lead_oracle(trace):
 
 
 # Spec 4.3's margins at the start edge, in ticks from the frame's own first
-# low tick sample: behind a low pulse in the previous frame's last stop bit
-# the frame is placed for its own edge (a high pulse early in its start bit
-# moves it by 0..+2), except one tick before it behind a pulse on S - 1 to
-# S + 1 (the placement table's second row); a high pulse early in the start
-# bit of a frame on a clean line moves it by 0..+2, a low pulse on an idle
-# line less than three ticks before the start edge by -3..0. A high pulse
-# on the start bit's first three tick samples leaves its first low tick
-# sample three ticks late, and the table places the samples there: +3.
+# tick (the first tick at or after its start edge): behind a low pulse in
+# the previous frame's last stop bit the frame is placed for its own edge
+# (a high pulse early in its start bit moves it by 0..+2), except one tick
+# before it behind a pulse on S - 1 to S + 1 (the placement table's second
+# row); a high pulse early in the start bit of a frame on a clean line
+# moves it by 0..+2, a low pulse on an idle line less than three ticks
+# before the start edge by -3..0. A high pulse on the start bit's first
+# tick samples leaves the edge's first tick where it is (the ages count
+# from it whatever it samples): 0..+2 as well.
 BEHIND_STOP_PULSE_OFFSETS = (0,)
 BEHIND_START_PULSE_OFFSETS = (0, 1, 2)
 BEHIND_PULSE_ON_S_OFFSETS = (-1,)
 START_PULSE_OFFSETS = (0, 1, 2)
-START_PULSE_ON_FIRST_SAMPLES_OFFSETS = (3,)
+START_PULSE_ON_FIRST_SAMPLES_OFFSETS = START_PULSE_OFFSETS
 IDLE_PULSE_OFFSETS = (-3, -2, -1, 0)
 
 
@@ -1855,9 +2142,9 @@ IDLE_PULSE_OFFSETS = (-3, -2, -1, 0)
 # filtered line, is the next edge, which a start edge after S does not
 # follow: lead 1, the samples placed for the start edge), or none. The
 # placements spec 4.3's margins allow, in ticks from the start bit's first
-# tick sample: 0..+2 after a high pulse in the start bit (+3 for a run on
-# its first three tick samples, which leaves the first low one three ticks
-# late), -3..0 after a low pulse just before it, 0 for the others.
+# tick sample: 0..+2 after a high pulse in the start bit (also for a run
+# on its first three tick samples), -3..0 after a low pulse just before
+# it, 0 for the others.
 START_BIT_SHAPES = ("rejected_high", "short_high", "low_before", "abandoned", "none")
 START_BIT_OFFSETS = {"rejected_high": START_PULSE_OFFSETS, "short_high": START_PULSE_OFFSETS,
                      "low_before": IDLE_PULSE_OFFSETS, "abandoned": (0,), "none": (0,)}
@@ -1943,19 +2230,46 @@ def _start_estimate_check(count=120):
         model = RxModel(8)
         for item in pend:
             model.set_cfg(*item)
-        trace, frames = _compare(f"start estimate {trial}", model, pend, transitions, end, 8,
-                                 lambda c: 5 + 3 * c)
+        label = f"start estimate {trial}"
+        trace, frames = _compare(label, model, pend, transitions, end, 8, lambda c: 5 + 3 * c)
         assert model.starts == _lead_oracle(trace), (trial, model.starts, _lead_oracle(trace))
-        got = [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
-        assert got == [(data, 0, 0, 0) for _, _, data, _ in plan], (trial, plan, got)
-        assert not model.false_starts, (trial, model.false_starts)
         placements = _start_placements(trace)
-        for (shape, k, _, first_low), frame in zip(plan, frames):
+        ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+        sync = trace["sync"]
+        # each frame's start edge: the fall of sync onto its first low tick sample
+        items = [dict(start_edge=max(c for c in range(ticks[first_low - 1] + 1,
+                                                       ticks[first_low] + 1)
+                                     if not sync[c] and sync[c - 1]),
+                      shape=shape, k=k, data=data, first_low=first_low)
+                 for shape, k, data, first_low in plan]
+        edges = [item["start_edge"] for item in items] + [NEVER]
+
+        def report(index, what):
+            texts = [_frame_trace(trace, placements, edges[back],
+                                  f"{items[back]['data']:#04x} (shape {items[back]['shape']} "
+                                  f"{items[back]['k']})", frames, edges[back + 1])
+                     for back in (index - 1, index) if back >= 0]
+            _finding("start estimate", f"{label}: frame {index} {what}; channel adopts "
+                     f"baud_inc {pend[0][1].baud_inc} (ACC_W {ACC_W}, 8N1) in cycle "
+                     f"{pend[0][0]}; cycles of sync (rx_i one cycle earlier)\n  "
+                     + "\n  ".join(texts))
+
+        for index, (item, (got, false_starts)) in enumerate(
+                zip(items, _frames_by_plan(items, frames, model))):
+            shape, k, first_low = item["shape"], item["k"], item["first_low"]
             cover[shape if k < 0 else f"{shape}_{k}"] += 1
+            if [(f.data, f.parity_err, f.framing_err, f.brk) for f in got] != [
+                    (item["data"], 0, 0, 0)] or false_starts:
+                cover[f"{shape}_not_as_sent"] += 1
+                report(index, "not as sent")
+                continue
+            frame, = got
             offset = placements[frame.start_cycle]["placed"] - first_low
             allowed = START_PULSE_ON_FIRST_SAMPLES_OFFSETS if (shape, k) == (
                 "rejected_high", 0) else START_BIT_OFFSETS[shape]
-            assert offset in allowed, (trial, shape, k, first_low, frame, offset)
+            if offset not in allowed:
+                report(index, f"placed {offset:+d} ticks from its first low tick sample, "
+                       f"outside {allowed}")
             cover[f"{shape}_placed_{offset}".replace("-", "minus")] += 1
         for _, lead in model.starts:
             cover[f"lead_{lead}"] += 1
@@ -2552,17 +2866,25 @@ def _high_run_passes(ticks, rise, fall):
     return rise < inside[0] or inside[2] < fall - 1
 
 
-def _start_edges(sync_transitions, ticks):
+def _start_edges(sync_transitions, ticks, set_cycles=()):
     """The falling edges of sync that load the edge register (spec 4.4) on a
     channel enabled from before the first of them: a falling edge loads
     while the lock is clear, a load sets the lock, and a high run that
-    passes (_high_run_passes) clears it."""
+    passes (_high_run_passes) clears it; so does an 8x set cycle
+    (``set_cycles``, spec 4.3 STOP1), and a falling edge in a set cycle
+    loads whatever the lock."""
     loads, lock, rise = [], False, 0
+    sets, set_index = sorted(set_cycles), 0
     for cycle, level in normalize(sync_transitions):
+        while set_index < len(sets) and sets[set_index] < cycle:
+            lock = False
+            set_index += 1
         if level == 1:
             rise = cycle
             continue
         if lock and _high_run_passes(ticks, rise, cycle):
+            lock = False
+        if set_index < len(sets) and sets[set_index] == cycle:
             lock = False
         if not lock:
             loads.append(cycle)
@@ -3016,7 +3338,9 @@ def _next_edge_check():
     before S and with it on S or the tick after it, est 5 after a start-bit
     pulse, the leads -2..0 behind a stop pulse, every placement the margins
     allow, and idle-line pulses whose edge the frame takes and ones whose
-    high run frees the lock. Returns the counts."""
+    high run frees the lock. Frames not as sent or placed outside the
+    margins are findings (_finding) with their traces. Returns the
+    counts."""
     import random
     from collections import Counter
     cover = Counter()
@@ -3079,14 +3403,29 @@ def _next_edge_stream_check(stream, label, cover):
     trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
     assert model.starts == _lead_oracle(trace), (label, model.starts, _lead_oracle(trace))
     placements = _start_placements(trace)
-    assert not model.false_starts, (label, model.false_starts)
-    assert len(frames) == len(stream.plan), (label, stream.plan, frames)
     loads = _start_edges([(c + 1, level) for c, level in transitions], ticks)
-    for item, frame in zip(stream.plan, frames):
+    received = _frames_by_plan(stream.plan, frames, model)
+    edges = [item["start_edge"] for item in stream.plan] + [NEVER]
+
+    def report(index, what):
+        texts = [_frame_trace(trace, placements, edges[back],
+                              f"{stream.plan[back]['bits']} ({stream.plan[back]['kind']}, "
+                              f"{stream.plan[back]['group']}, spec "
+                              f"{stream.plan[back]['spec']})", frames, edges[back + 1])
+                 for back in (index - 1, index) if back >= 0]
+        _finding("next edge", f"{label}: frame {index} {what}; channel adopts baud_inc "
+                 f"{stream.cfg.baud_inc} (ACC_W 32) in cycle {pend[0][0]}; cycles of sync "
+                 f"(rx_i one cycle earlier)\n  " + "\n  ".join(texts))
+
+    for index, (item, (got, false_starts)) in enumerate(zip(stream.plan, received)):
+        if [(f.data, f.parity_err, f.framing_err, f.brk) for f in got] != [
+                (item["data"], 0, 0, 0)] or false_starts:
+            cover["not_as_sent"] += 1
+            report(index, "not as sent")
+            continue
+        frame, = got
         where = (label, item, frame)
         first = item["first_low"]
-        assert (frame.data, frame.parity_err, frame.framing_err, frame.brk) == (
-            item["data"], 0, 0, 0), where
         edge_cycle = max(c for c in loads if c <= item["start_edge"])
         assert frame.edge_cycle == edge_cycle and frame.ts == ts_of(edge_cycle), where
         place = placements[frame.start_cycle]
@@ -3115,7 +3454,8 @@ def _next_edge_stream_check(stream, label, cover):
                 allowed = BEHIND_START_PULSE_OFFSETS
             else:
                 allowed = BEHIND_STOP_PULSE_OFFSETS
-            assert offset in allowed, where
+            if offset not in allowed:
+                report(index, f"placed {offset:+d} ticks from its first tick, outside {allowed}")
             # the frame behind is right behind the previous one, whose last
             # stop sample tick S is two ticks before its first low sample
             stop_tick = first - 2
@@ -3132,22 +3472,1493 @@ def _next_edge_stream_check(stream, label, cover):
         elif item["group"] == "start_pulse":
             on_first = item["own"][1] == [0, 1, 2]
             cover["start_pulse_on_first_samples"] += on_first
-            assert edge_cycle == item["start_edge"] and offset in (
-                START_PULSE_ON_FIRST_SAMPLES_OFFSETS if on_first else START_PULSE_OFFSETS), where
+            assert edge_cycle == item["start_edge"], where
+            allowed = START_PULSE_ON_FIRST_SAMPLES_OFFSETS if on_first else START_PULSE_OFFSETS
+            if offset not in allowed:
+                report(index, f"placed {offset:+d} ticks from its first tick, outside {allowed}")
             cover[f"start_pulse_{stream.rate}"] += 1
             cover[f"start_pulse_placed_{name}"] += 1
             cover["est_5_after_start_pulse"] += place["est"] == EST_MAX
         else:
             assert edge_cycle == (item["pulse_fall"] if item["kept"] else item["start_edge"]), \
                 where
-            assert offset in IDLE_PULSE_OFFSETS, where
+            if offset not in IDLE_PULSE_OFFSETS:
+                cover[f"idle_pulse_outside_{name}"] += 1
+                report(index, f"placed {offset:+d} ticks from its first tick, outside "
+                       f"{IDLE_PULSE_OFFSETS}")
             cover[f"idle_pulse_{stream.rate}"] += 1
             cover[f"idle_pulse_placed_{name}"] += 1
             cover["idle_pulse_kept" if item["kept"] else "idle_pulse_freed"] += 1
         cover["frames"] += 1
 
 
-def _self_check(count=300, resync_count=200, start_edge_count=60):
+# Tick periods of the sweeps of the three 8x rules of spec 4.2 "Set", 4.3
+# and 4.4 (the stop set, the ages from the edge's first tick, the clock
+# sample after a run of three votes), all at ACC_W 32: 1.7 clocks (ticks on
+# consecutive cycles, so that a tick comes in the set cycle; spec 4.3's
+# margins are stated for two clocks and more, so there only the two
+# implementations' agreement is checked), two clocks, and 3.3, 4.29, 8.02
+# and 9.44 clocks.
+MEND_RATES = {"p1.7": STOP_PULSE_RATES["p1.7"], "p2": 1 << 31, "p3.3": 1_301_505_241,
+              "p4.29": round((1 << 32) / 4.29), "p8.02": 535_532_082, "p9.44": 454_975_349}
+# Formats of the stop-set sweep: 8N1 (a 0 last data bit), 8E1 and 8O1 (a 0
+# parity bit) and 8N2 with the first stop bit 0 (a framing error; the set
+# then comes in the second stop's decision cycle).
+STOP_SET_FORMATS = (dict(parity=PAR_NONE), dict(parity=1), dict(parity=PAR_ODD),
+                    dict(parity=PAR_NONE, two_stop=1))
+# Cases per stream of the sweeps: each stream is one comparison of the two
+# implementations.
+MEND_CASES_PER_STREAM = 16
+# Cases drawn per rate of the start-pulse sweep where a tick period holds
+# more than six clocks (every combination elsewhere).
+START_SWEEP_SLOW_CASES = 160
+
+
+class _MendStream:
+    """One stream of the mend's sweeps: frames of one 8x format on the tick
+    grid of a rate of MEND_RATES, each bit edge ``lag`` clocks before its
+    first tick sample (or, for a lag of a tick period or more, on the clock
+    after the tick before it); ``levels`` holds sync, ``plan`` one dict per
+    frame with the fields expected from the bits sent."""
+
+    def __init__(self, rng, rate, fmt, cases):
+        from model.ot_types import ChCfg
+        inc = MEND_RATES[rate]
+        self.rng, self.rate = rng, rate
+        self.period = (1 << 32) / inc
+        self.longest = -(-2 * (1 << 32) // inc)        # ceil(2P) clock samples
+        self.cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1,
+                         trig_break_en=1, **fmt)
+        self.adopt = rng.randint(0, 5)
+        self.stop1 = 9 + (self.cfg.parity != PAR_NONE)
+        self.frame_bits = self.stop1 + 1 + self.cfg.two_stop
+        horizon = (cases + 2) * (2 * self.frame_bits + 4) * 8 + 64
+        self.ticks = tick_cycles([(self.adopt + 1, inc)],
+                                 int(horizon * self.period) + self.adopt + 8, 32)
+        self.levels, self.plan = [], []
+        self.pos, self.cases = 3 * 8, 0
+
+    def bits_of(self, data):
+        bits = [0] + [(data >> k) & 1 for k in range(8)]
+        if self.cfg.parity != PAR_NONE:
+            bits.append((bin(data).count("1") + (self.cfg.parity == PAR_ODD)) % 2)
+        return bits + [1] * (1 + self.cfg.two_stop)
+
+    def edge(self, index, lag):
+        return max(self.ticks[index] - lag, self.ticks[index - 1] + 1)
+
+    def put_frame(self, first, lag, bits, pulses, want, **facts):
+        """A frame from tick ``first``, its bit edges on the tick grid."""
+        self.put_edges([self.edge(first + 8 * position, lag) for position in range(len(bits))],
+                       bits, pulses, want, **facts)
+
+    def put_edges(self, edges, bits, pulses, want, **facts):
+        """A frame with its bit edges in ``edges`` and ``pulses`` [(level,
+        first cycle, first cycle after)]; ``want``: (data, parity_err,
+        framing_err, brk). Its plan dict holds ``first``, the first tick at
+        or after its start edge."""
+        for edge, level in zip(edges, bits):
+            self.levels.append((edge, level))
+        for level, begin, end in pulses:
+            self.levels += [(begin, level), (end, 1 - level)]
+        self.plan.append(dict(first=bisect_right(self.ticks, edges[0] - 1), bits=bits,
+                              want=want, start_edge=edges[0], **facts))
+
+    def sender_edges(self, start_edge, bit_count):
+        """The bit edges of a sender at the nominal rate (bits of 8P clocks,
+        at a random phase within the clock) from ``start_edge``, the last
+        one the end of bit ``bit_count - 1``."""
+        phase = self.rng.random()
+        return [start_edge + round(k * 8 * self.period + phase) - round(phase)
+                for k in range(bit_count + 1)]
+
+    def stop_set_case(self, samples, index, next_lag, lag):
+        """A frame whose last stop bit, after a 0 bit (its last data bit,
+        its parity bit, or a 0 first stop bit), holds ``samples`` (7 or 8)
+        tick samples and a low pulse on three of them, from the clock of its
+        ``index``-th one to the clock of the third (under two ticks), and
+        the next frame right behind it, its start edge ``next_lag`` clocks
+        before its first tick. The stop bit begins ``lag`` clocks before its
+        first tick sample (seven samples: on the clock after the tick
+        before). Tried behind up to eight more idle ticks; returns whether
+        it was placed (the pulse inside the stop bit with a high clock on
+        each side, its three ticks under 2P)."""
+        ticks = self.ticks
+        if samples == 7:
+            lag = 1 << 20
+        for idle in range(8):
+            first = self.pos + 16 + idle
+            last = first + 8 * (self.frame_bits - 1)
+            behind = last + samples
+            begin, end = ticks[last + index], ticks[last + index + 2] + 1
+            start_edge = ticks[behind] - next_lag
+            if index + 3 <= samples and start_edge > ticks[behind - 1] \
+                    and self.edge(last, lag) < begin and end < start_edge \
+                    and ticks[last + index + 2] - ticks[last + index] < 2 * self.period:
+                break
+        else:
+            return False
+        while True:
+            data = self.rng.randint(1, 0xFF)
+            bits = self.bits_of(data)
+            if self.cfg.two_stop:
+                bits[self.stop1] = 0
+            if bits[self.frame_bits - 2] == 0:
+                break
+        self.put_frame(first, lag, bits, [(0, begin, end)], (data, 0, self.cfg.two_stop, 0),
+                       kind="stop_set", samples=samples, index=index)
+        data_behind = self.rng.randint(0, 0xFF)
+        self.put_frame(behind, next_lag, self.bits_of(data_behind), [], (data_behind, 0, 0, 0),
+                       kind="behind", samples=samples, index=index, pulse_fall=begin)
+        self.pos = behind + 8 * self.frame_bits
+        self.cases += 1
+        return True
+
+    def fast_front(self, first):
+        """A clean frame right in front of one whose first tick is tick
+        ``first``, from a sender fast by a tick: its bit edges one clock
+        before its ticks ``8 * frame_bits - 1`` up to ``first``, so that its
+        last stop bit holds seven tick samples and the next frame's first
+        tick is the tick after its last stop sample tick S (placed for its
+        own first tick, shift 0: S = its first tick + 8 (frame_bits - 1) +
+        6)."""
+        front = first - 8 * self.frame_bits + 1
+        data = self.rng.randint(0, 0xFF)
+        self.put_frame(front, 1, self.bits_of(data), [], (data, 0, 0, 0), kind="fast_front",
+                       covered=[], back_to_back=False)
+
+    def start_pulse_case(self, lag, begin_after, length, back_to_back, fast=False):
+        """A frame sent at the nominal rate (sender_edges: its bits hold
+        seven, eight or nine tick samples) whose start edge is ``lag``
+        clocks before the first tick at or after it, with a high pulse of
+        ``length`` clock samples (up to ceil(2P)) beginning ``begin_after``
+        clocks after the edge, within the start bit's first three tick
+        periods; behind two idle bits, or right behind a clean frame
+        (``back_to_back``), at the nominal rate or, with ``fast``, from a
+        sender fast by a tick (fast_front: the start edge comes before the
+        tick after S, the placement table's second row). Of the places up
+        to eight idle ticks later, the first where the pulse covers the
+        most tick samples. Returns whether it was placed."""
+        ticks = self.ticks
+        places = []
+        for idle in range(8):
+            first = self.pos + 16 + idle + (8 * self.frame_bits if back_to_back else 0)
+            start_edge = ticks[first] - lag
+            if start_edge > ticks[first - 1]:
+                begin = start_edge + begin_after
+                places.append((-sum(begin <= ticks[first + k] < begin + length
+                                    for k in range(4)), idle, first))
+        if not places:
+            return False
+        _, _, first = min(places)
+        start_edge = ticks[first] - lag
+        if back_to_back and fast:
+            self.fast_front(first)
+        elif back_to_back:
+            span = self.sender_edges(0, self.frame_bits)[-1]
+            before = self.sender_edges(start_edge - span, self.frame_bits)
+            before[-1] = start_edge
+            data = self.rng.randint(0, 0xFF)
+            self.put_edges(before[:-1], self.bits_of(data), [], (data, 0, 0, 0), kind="clean",
+                           covered=[], back_to_back=False)
+        edges = self.sender_edges(start_edge, self.frame_bits)
+        begin = start_edge + begin_after
+        data = self.rng.randint(0, 0xFF)
+        covered = [k for k in range(4) if begin <= self.ticks[first + k] < begin + length]
+        self.put_edges(edges[:-1], self.bits_of(data), [(1, begin, begin + length)],
+                       (data, 0, 0, 0), kind="start_pulse", covered=covered,
+                       back_to_back=back_to_back, fast=fast)
+        self.pos = bisect_right(self.ticks, edges[-1] - 1)
+        self.cases += 1
+        return True
+
+    def start_pulse_train(self, count):
+        """``count`` frames back to back at the nominal rate (sender_edges),
+        each holding random data and a high pulse of a random length of one
+        clock sample up to ceil(2P) beginning a random number of clocks,
+        one up to ceil(3P), after its start edge (within the start bit's
+        first three tick periods), and a clean frame right behind the last;
+        the first start edge behind two idle bits, at a random clock of a
+        tick period. The plan's ``pulse`` is (first cycle, first cycle
+        after) or None."""
+        ticks, rng = self.ticks, self.rng
+        three = -(-3 * (1 << 32) // MEND_RATES[self.rate])
+        first = self.pos + 16
+        start_edge = ticks[first] - rng.randint(0, ticks[first] - ticks[first - 1] - 1)
+        bits_per_frame = self.frame_bits
+        edges = self.sender_edges(start_edge, bits_per_frame * (count + 1))
+        for number in range(count + 1):
+            frame_edges = edges[number * bits_per_frame:(number + 1) * bits_per_frame + 1]
+            data = rng.randint(0, 0xFF)
+            pulses, pulse = [], None
+            if number < count:
+                begin = frame_edges[0] + rng.randint(1, three)
+                pulse = (begin, begin + rng.randint(1, self.longest))
+                pulses = [(1, *pulse)]
+            self.put_edges(frame_edges[:-1], self.bits_of(data), pulses, (data, 0, 0, 0),
+                           kind="train_pulse" if pulse else "train_clean", pulse=pulse,
+                           number=number)
+        self.pos = bisect_right(ticks, edges[-1] - 1)
+        self.cases += count + 1
+        return True
+
+    def vote_after_case(self, end_before, length, fast=False):
+        """A frame at the nominal rate whose start bit holds seven tick
+        samples (its edge on the clock after a tick, data bit 0's on the
+        clock of its eighth tick sample), data bit 0 high, and a high pulse
+        of ``length`` clock samples whose last clock sample is
+        ``end_before`` clocks before its fifth tick sample, its fourth or
+        later; behind two idle bits, or with ``fast`` right behind a clean
+        frame from a sender fast by a tick (fast_front). Behind that frame
+        the start edge comes on the tick after its S, and the samples
+        follow the pulse's end but at most two ticks after A, two ticks
+        late: the re-qualification votes the start bit's last three tick
+        samples, low, with the pulse on the clock before them (``end_before``
+        1) and their own level on the clock after them, and data bit 0's
+        first two. Returns whether it was placed."""
+        ticks = self.ticks
+        first = self.pos + 16 + (8 * self.frame_bits if fast else 0)
+        start_edge = ticks[first - 1] + 1
+        end = ticks[first + 4] - end_before + 1
+        begin = end - length
+        if end - 1 < ticks[first + 3] or begin <= start_edge:
+            return False
+        data = self.rng.randint(0, 0x7F) * 2 + 1
+        edges = [start_edge] + self.sender_edges(ticks[first + 7], self.frame_bits - 1)
+        covered = [k for k in range(7) if begin <= ticks[first + k] < end]
+        if fast:
+            self.fast_front(first)
+        self.put_edges(edges[:-1], self.bits_of(data), [(1, begin, end)], (data, 0, 0, 0),
+                       kind="vote_after", covered=covered, back_to_back=fast, fast=fast)
+        self.pos = bisect_right(ticks, edges[-1] - 1)
+        self.cases += 1
+        return True
+
+    def stimulus(self):
+        """(pending copies, rx_i transitions, end cycle)."""
+        levels = normalize(self.levels)
+        end = self.ticks[self.pos + 24]
+        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
+
+
+def _mend_stream_run(stream, label):
+    """Both implementations on one stream (_compare); the frames as sent,
+    no false start and, where the margins apply (tick periods of two
+    clocks or more), every frame's timestamp the last load of the edge
+    register at or before its start edge (_start_edges with the run's set
+    cycles), the lead of every start spec 4.3's placement table
+    (_lead_oracle). Every set cycle is a completion of a frame on a low
+    filtered line (the trace's), and every such completion a set cycle.
+    Returns (trace, frames, placements or None, loads)."""
+    pend, transitions, end = stream.stimulus()
+    model = RxModel(8, 32)
+    for item in pend:
+        model.set_cfg(*item)
+    ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
+    trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+    # completions (not breaks) that go to HUNT, on a low filtered line
+    states = trace["states"]
+    lows = sorted(f.line_done_cycle for f in frames + model.dropped
+                  if not f.brk and not trace["line"][f.line_done_cycle]
+                  and states[f.line_done_cycle + 1] == HUNT)
+    assert model.set_cycles == lows, (label, model.set_cycles, lows)
+    _receiver_alone_check(label, model, pend, trace, end, ts_of)
+    if stream.period < 2:
+        return trace, frames, None, []
+    assert not model.false_starts, (label, model.false_starts)
+    assert len(frames) == len(stream.plan), (label, stream.plan, frames)
+    for item, frame in zip(stream.plan, frames):
+        assert (frame.data, frame.parity_err, frame.framing_err, frame.brk) == item["want"], (
+            label, item, frame)
+    loads = _start_edges([(c + 1, level) for c, level in transitions], stream.ticks,
+                         model.set_cycles)
+    for item, frame in zip(stream.plan, frames):
+        edge_cycle = max(c for c in loads if c <= item["start_edge"])
+        assert frame.edge_cycle == edge_cycle and frame.ts == ts_of(edge_cycle), (
+            label, item, frame, edge_cycle)
+    assert model.starts == _lead_oracle(trace), (label, model.starts, _lead_oracle(trace))
+    return trace, frames, _start_placements(trace), loads
+
+
+def _receiver_alone_check(label, model, pend, trace, end, ts_of):
+    """The channel run ``model`` (RxModel) against its parts alone: the
+    glitch filter (glitch_filter_run with the run's set cycles) gives the
+    line the receiver saw; UartRxModel with the channel's ticks, sync and
+    adopted configuration, with line_i from its own filter and sets
+    (line_transitions None) and with that line given, gives the same
+    frames, starts, set cycles and line."""
+    from model.ot_types import ChCfg
+    ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+    sync = normalize([(cycle, level) for cycle, level in enumerate(trace["sync"])])
+    assert glitch_filter_run(ticks, sync, end, model.set_cycles) == model.line_transitions, (
+        label, "glitch_filter_run with the sets differs from the channel's line")
+    (adopt, cfg), = pend
+    schedule = [(-1, ChCfg()), (adopt + 1, clamp_ch_cfg(cfg, model.acc_w))]
+    fields = ("start_cycle", "done_cycle", "strobe_cycle", "ts", "data", "parity_err",
+              "framing_err", "brk")
+    want = [tuple(getattr(f, name) for name in fields) for f in model.engine.frames]
+    for line in (None, model.line_transitions):
+        alone = UartRxModel(8)
+        frames = alone.run(ticks, line, sync, schedule, end, ts_of=ts_of,
+                           adopt_cycles=[adopt])
+        got = [tuple(getattr(f, name) for name in fields) for f in frames]
+        assert got == want, (label, "receiver alone", line is None, got, want)
+        assert alone.set_cycles == model.set_cycles and alone.starts == model.starts, (
+            label, "receiver alone", line is None, alone.set_cycles, alone.starts)
+        assert alone.line_transitions == model.line_transitions, (label, "receiver alone line")
+
+
+def _stop_set_specs(rng, rate):
+    """The cases of the stop-set sweep at ``rate``: (samples, index of the
+    pulse's first tick sample in the stop bit, the next frame's lag, the
+    stop bit's lag), every combination where a tick period holds up to six
+    clocks, the lags at the ends and the middle of a tick period above."""
+    gap = -(-(1 << 32) // MEND_RATES[rate])
+    lags = range(gap) if gap <= 6 else (0, 1, gap // 2, gap - 1)
+    return [(samples, index, next_lag, rng.choice(lags)) for samples in (7, 8)
+            for index in range(samples - 2) for next_lag in lags]
+
+
+def _stop_set_check():
+    """The stop set (spec 4.2 "Set", 4.3 STOP1 and STOP2, 4.4): at every
+    rate of MEND_RATES but two clocks (where no pulse under two ticks
+    reaches three tick samples) and in every format of STOP_SET_FORMATS, a
+    low pulse under two ticks on every three consecutive tick samples of a
+    last stop bit of seven and of eight tick samples after a 0 bit, with
+    the next frame right behind at every clock of a tick period
+    (_MendStream.stop_set_case); both implementations agree
+    (_mend_stream_run). From two clocks a tick on: both frames as sent, no
+    false start, and where the completion set the filter, the frame behind
+    takes its own start edge and is placed for its own first tick. Must
+    exercise sets at every rate, with seven and with eight tick samples,
+    the seven-sample case with the pulse on the stop bit's third to fifth
+    samples at every rate from 3.3 clocks on, a set in the second stop's
+    decision cycle, a falling edge in the set cycle, and at 1.7 clocks a
+    tick in the set cycle. Returns the counts."""
+    import random
+    from collections import Counter
+    cover = Counter()
+    for rate in MEND_RATES:
+        if rate == "p2":
+            continue
+        rng = random.Random(f"rx-model-self-check-stop-set-{rate}")
+        for fmt_index, fmt in enumerate(STOP_SET_FORMATS):
+            specs = _stop_set_specs(rng, rate)
+            stream, number = None, 0
+            while specs or stream is not None:
+                if stream is None:
+                    stream = _MendStream(rng, rate, fmt, MEND_CASES_PER_STREAM)
+                if specs and stream.cases < MEND_CASES_PER_STREAM:
+                    stream.stop_set_case(*specs.pop())
+                    continue
+                label = f"stop set {rate} format {fmt_index} {number}"
+                number += 1
+                trace, frames, placements, _ = _mend_stream_run(stream, label)
+                sets = set(trace["set_cycles"])
+                ticks = trace["ticks"]
+                for cycle in sets:
+                    cover[f"set_{rate}"] += 1
+                    cover["set_with_tick"] += ticks[cycle]
+                    cover["set_with_fall"] += cycle in trace["edge_loads"] and \
+                        trace["sync"][cycle - 1] == 1 and trace["sync"][cycle] == 0
+                    cover["set_in_stop2"] += fmt.get("two_stop", 0)
+                if placements is None:
+                    stream = None
+                    continue
+                for pair in range(0, len(frames), 2):
+                    first, behind = frames[pair], frames[pair + 1]
+                    item = stream.plan[pair + 1]
+                    name = f"s{item['samples']}_i{item['index']}"
+                    place = placements[behind.start_cycle]
+                    offset = place["placed"] - item["first"]
+                    if first.done_cycle in sets:
+                        cover[f"set_{name}_{rate}"] += 1
+                        cover[f"set_s{item['samples']}"] += 1
+                        assert behind.edge_cycle == item["start_edge"] and offset == 0, (
+                            label, item, behind, place)
+                    else:
+                        assert offset in (-1, 0), (label, item, behind, place)
+                        cover[f"no_set_{name}_placed_{offset}".replace("-", "minus")] += 1
+                stream = None
+    wanted = [f"set_{rate}" for rate in MEND_RATES if rate != "p2"] + [
+        f"set_s7_i2_{rate}" for rate in ("p3.3", "p4.29", "p8.02", "p9.44")] + [
+        "set_s7", "set_s8", "set_in_stop2", "set_with_fall", "set_with_tick"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"stop-set cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+def _start_pulse_specs(rng, rate):
+    """The cases of the start-pulse sweep at ``rate``: (the start edge's
+    lag, the pulse's beginning in clocks after the edge, its length in
+    clock samples, back to back), every start edge clock of a tick period,
+    every beginning over the start bit's first three tick periods and every
+    length up to ceil(2P) where a tick period holds up to six clocks, a
+    draw of START_SWEEP_SLOW_CASES of them above, and there the pulses of
+    the two longest lengths from the clock of the first tick after the
+    edge; each once more right behind a frame from a sender fast by a tick
+    (``fast``: the start edge on the tick after S), where a tick period
+    holds up to six clocks, a draw of half as many above; then the cases of
+    _MendStream.vote_after_case, every clock of the pulse's end between the
+    start bit's fourth and fifth tick samples with every length up to
+    ceil(2P), behind idle bits and behind such a fast frame. Each as
+    (method, arguments)."""
+    inc = MEND_RATES[rate]
+    gap = -(-(1 << 32) // inc)
+    longest = -(-2 * (1 << 32) // inc)
+    three = -(-3 * (1 << 32) // inc)
+    specs = [(lag, begin, length, rng.random() < 0.3) for lag in range(gap)
+             for begin in range(1, three + 1) for length in range(1, longest + 1)]
+    if gap > 6:
+        # and every pulse of the two longest lengths from the first tick's clock
+        specs = rng.sample(specs, START_SWEEP_SLOW_CASES) + [
+            (lag, lag, length, False) for lag in range(1, gap)
+            for length in (longest - 1, longest)]
+    fast = [(*spec[:3], True, True) for spec in (
+        specs if gap <= 6 else rng.sample(specs, START_SWEEP_SLOW_CASES // 2))]
+    return [("start_pulse_case", spec) for spec in specs + fast] + [
+        ("vote_after_case", (end_before, length, fast)) for end_before in range(1, gap + 1)
+        for length in range(1, longest + 1) for fast in (False, True)]
+
+
+def _start_pulse_check():
+    """Ages from the edge's first tick and the clock sample after a run of
+    three votes (spec 4.3): at every rate of MEND_RATES, frames whose start
+    bit holds a high pulse of one clock sample up to ceil(2P) beginning on
+    any clock of its first three tick periods, the start edge on any clock
+    of a tick period (_MendStream.start_pulse_case), behind two idle bits
+    or right behind the frame before; both implementations agree
+    (_mend_stream_run), and from two clocks a tick on every frame as sent
+    with its own start edge, placed 0..+2 ticks from its first tick
+    (spec 4.3's margins). Must exercise, at every rate from two clocks on,
+    pulses over the edge's first one, two and three tick samples (the first
+    tick after the edge sampling high), and sample votes that keep a run
+    of three with the other level on the clock before it and its own on
+    the clock after it (trace "kept_by_after"), in the start
+    re-qualification too. Returns the counts."""
+    import random
+    from collections import Counter
+    cover = Counter()
+    for rate in MEND_RATES:
+        rng = random.Random(f"rx-model-self-check-start-pulse-{rate}")
+        specs = _start_pulse_specs(rng, rate)
+        stream, number = None, 0
+        while specs or stream is not None:
+            if stream is None:
+                fmt = dict(parity=rng.randint(0, 2), two_stop=rng.randint(0, 1))
+                stream = _MendStream(rng, rate, fmt, MEND_CASES_PER_STREAM)
+            if specs and stream.cases < MEND_CASES_PER_STREAM:
+                method, spec = specs.pop()
+                getattr(stream, method)(*spec)
+                continue
+            label = f"start pulse {rate} {number}"
+            number += 1
+            trace, frames, placements, _ = _mend_stream_run(stream, label)
+            for _, state in trace["kept_by_after"]:
+                cover[f"kept_by_after_{STATE_NAMES[state]}"] += 1
+                cover[f"kept_by_after_{rate}"] += 1
+            if placements is not None:
+                for item, frame in zip(stream.plan, frames):
+                    offset = placements[frame.start_cycle]["placed"] - item["first"]
+                    assert frame.edge_cycle == item["start_edge"] and offset in \
+                        START_PULSE_OFFSETS, (label, item, frame, offset)
+                    cover[f"placed_{offset}"] += 1
+                    cover[item["kind"]] += 1
+                    if item["kind"] == "vote_after":
+                        cover[f"vote_after_covers_{len(item['covered'])}_{rate}"] += 1
+                        continue
+                    # the tick samples from the edge's first one that the pulse covers
+                    head = 0
+                    while head in item["covered"]:
+                        head += 1
+                    cover[f"first_ticks_high_{head}_{rate}"] += 1
+                    cover["back_to_back"] += item["back_to_back"]
+            stream = None
+    wanted = [f"first_ticks_high_{count}_{rate}" for count in (1, 2, 3)
+              for rate in MEND_RATES if rate not in ("p1.7", "p2")] + [
+        f"kept_by_after_{rate}" for rate in MEND_RATES if rate != "p1.7"] + [
+        "first_ticks_high_1_p2", "first_ticks_high_2_p2", "kept_by_after_START",
+        "back_to_back"] + [f"placed_{offset}" for offset in START_PULSE_OFFSETS]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"start-pulse cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+# The stop reference tick (spec 4.3): streams of back-to-back 8N1 frames at
+# the nominal rate, each with a high pulse under two ticks early in its
+# start bit (_MendStream.start_pulse_train), at these rates; per stream
+# STOP_REF_FRAMES such frames and a clean one behind them; STOP_REF_STREAMS
+# streams per rate.
+STOP_REF_RATES = ("p3.3", "p4.29", "p8.02", "p9.44")
+STOP_REF_FRAMES = 12
+STOP_REF_STREAMS = 40
+# The example of the stop reference tick, 8N1 at 4.29 clocks a tick (baud_inc
+# 1,001,157,878, ACC_W 32), in the cycles of sync_i (rx_i two cycles
+# earlier): (start edge, data, high pulse (first cycle, last cycle) or
+# None) per frame, back to back at the nominal rate, bit k's edge
+# round(8kP) clocks after the start edge; tick cycles it names; end cycle.
+# With S the last stop sample tick 0x87 is followed by 0x9C with a framing
+# error and 0x24 is lost.
+STOP_REF_EXAMPLE = (1_001_157_878,
+                    ((1997, 0x87, (2007, 2014)), (2340, 0x98, (2348, 2352)), (2683, 0x24, None)),
+                    (1996, 2001, 2005, 2009, 2014, 2018, 2022, 2026, 2340, 2344, 2348, 2352,
+                     2357),
+                    3200)
+# Model cycle of the example's cycle 0; the channel adopts its settings
+# there, so that its increment counts from cycle 1.
+STOP_REF_OFFSET = 10
+# The example of S from the bound edge: stream 4 of the stop-reference trial
+# at 8.02 clocks a tick (baud_inc 535,532,082, adopted in cycle 1). With S
+# from the base edge (shift base - est) its frame 5 (0xDA) starts on the
+# tick after the S of frame 4 and takes the placement table's second row
+# with Y two ticks after A, placed for Y (lead 2, shift 0): its S lies two
+# ticks after the one for its Z = A, the start edge of frame 6 (0x64) comes
+# before it, the first row follows the end of that frame's start-bit pulse
+# and it gives 0x70. (rate, stream, frame, sync transitions over that frame
+# and the next, data of the next with S from the base edge.)
+STOP_REF_BOUND_EXAMPLE = (
+    "p8.02", 4, 5,
+    ((3532, 0), (3553, 1), (3565, 0), (3660, 1), (3724, 0), (3788, 1), (3917, 0), (3981, 1),
+     (4173, 0), (4182, 1), (4199, 0), (4366, 1), (4430, 0), (4558, 1), (4687, 0), (4751, 1)),
+    0x70)
+
+
+def _stop_ref_streams(rate):
+    """(number, _MendStream) of the stop-reference trial at ``rate``."""
+    import random
+    rng = random.Random(f"rx-model-self-check-stop-ref-{rate}")
+    for number in range(STOP_REF_STREAMS):
+        stream = _MendStream(rng, rate, dict(parity=PAR_NONE), STOP_REF_FRAMES + 1)
+        stream.start_pulse_train(STOP_REF_FRAMES)
+        yield number, stream
+
+
+def _stop_ref_example_check():
+    """STOP_REF_EXAMPLE at the channel level: the ticks it names are the
+    accumulator's, both implementations agree, the records are the frames
+    sent, no flags, each stamped with its own start edge; 0x87 is placed
+    two ticks late (shift 2), 0x98 two ticks after its A (shift 2); with S
+    the last stop sample tick it gives the wrong result the example names.
+    Returns the records, starts and shifts in the example's cycles."""
+    from model.ot_types import ChCfg
+    inc, sent, named_ticks, end = STOP_REF_EXAMPLE
+    offset = STOP_REF_OFFSET
+    period = (1 << 32) / inc
+    levels = []
+    for start_edge, data, pulse in sent:
+        bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+        levels += [(start_edge + round(k * 8 * period), level) for k, level in enumerate(bits)]
+        if pulse is not None:
+            levels += [(pulse[0], 1), (pulse[1] + 1, 0)]
+    levels = normalize(levels)
+    ticks = set(tick_cycles([(offset + 1, inc)], end + offset, 32))
+    assert all(cycle + offset in ticks for cycle in named_ticks), "example ticks differ"
+    cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+    pend = [(offset, cfg)]
+    # sync in cycle c holds what the first flop held from c - 1
+    transitions = [(cycle + offset - 1, level) for cycle, level in levels]
+    name = "stop reference example"
+    ts_of = lambda c: c - offset  # noqa: E731  the example's cycle of the edge
+    results = {}
+    for stop_ref in (True, False):
+        model = RxModel(8, 32)
+        model._stop_ref = stop_ref
+        for item in pend:
+            model.set_cfg(*item)
+        if stop_ref:
+            _, frames = _compare(name, model, pend, transitions, end + offset, 8, ts_of)
+        else:
+            frames = model.run(transitions, end + offset, ts_of)
+        results[stop_ref] = [(f.data, f.ts, f.parity_err, f.framing_err, f.brk)
+                             for f in frames]
+        if stop_ref:
+            shifts = [(c - offset, shift) for c, shift in model.shifts]
+            starts = [(c - offset, lead) for c, lead in model.starts]
+    assert results[True] == [(data, edge, 0, 0, 0) for edge, data, _ in sent], (
+        name, results[True])
+    assert [shift for _, shift in shifts] == [2, 2, 0], (name, shifts)
+    old = results[False]
+    assert old[0] == results[True][0] and old[1][0] == 0x9C and old[1][3] == 1 \
+        and all(record[0] != 0x24 for record in old[2:]), (
+            name, "S the last stop sample tick", old)
+    return dict(records=results[True], starts=starts, shifts=shifts, before=old)
+
+
+def _stop_ref_bound_example_check():
+    """STOP_REF_BOUND_EXAMPLE: the stream holds the sync transitions named;
+    with spec 4.3's S (from Z) both implementations agree, every frame is
+    as sent, each stamped with its own start edge, and some frame takes the
+    second row with Y two ticks after A (shift 2), with the frame behind it
+    as sent; with S from the base edge (rule "base") the frames up to the
+    one named are as sent, that one with lead 2 and shift 0, and the next
+    gives the data named. Returns the records (data, edge cycle,
+    parity_err, framing_err, brk) of the frame named and the next, the
+    starts (cycle, lead, shift) of both, under both rules, and the frames
+    of the stream in the second row with Y two ticks after A."""
+    from itertools import islice
+    rate, number, index, shown, data_before = STOP_REF_BOUND_EXAMPLE
+    name = "stop reference bound example"
+    (_, stream), = islice(_stop_ref_streams(rate), number, number + 1)
+    pend, transitions, end = stream.stimulus()
+    plan = stream.plan
+    first, last = plan[index]["start_edge"], plan[index + 2]["start_edge"]
+    got = tuple((c + 1, level) for c, level in transitions if first <= c + 1 < last)
+    assert got == shown, (name, "sync transitions differ", got)
+    want = [(*item["want"], item["start_edge"]) for item in plan]
+    out = {}
+    for rule in (True, "base"):
+        model = RxModel(8, 32)
+        model._stop_ref = rule
+        for item in pend:
+            model.set_cfg(*item)
+        if rule is True:
+            trace, frames = _compare(name, model, pend, transitions, end, 8, lambda c: c)
+        else:
+            frames = model.run(transitions, end, lambda c: c)
+        records = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in frames]
+        shift_of, lead_of = dict(model.shifts), dict(model.starts)
+        starts = [(f.start_cycle, lead_of[f.start_cycle], shift_of[f.start_cycle])
+                  for f in frames[index:index + 2]]
+        if rule is True:
+            assert records == want and not model.false_starts, (name, records)
+            placements = _start_placements(trace)
+            second_row = [number for number, frame in enumerate(frames)
+                          if placements[frame.start_cycle]["row"] == "near_s"
+                          and placements[frame.start_cycle]["Y"]
+                          - placements[frame.start_cycle]["A"] == LATE_MAX]
+            assert second_row and all(
+                shift_of[frames[number].start_cycle] == LATE_MAX for number in second_row) \
+                and second_row[0] + 1 < len(frames), (name, second_row, model.shifts)
+        else:
+            assert records[:index + 1] == want[:index + 1] and starts[0][1:] == (2, 0) \
+                and records[index + 1][0] == data_before, (name, rule, records, model.shifts)
+        out[rule] = dict(records=[(r[0], r[4], *r[1:4]) for r in records[index:index + 2]],
+                         starts=starts)
+    return dict(records=out[True]["records"], starts=out[True]["starts"],
+                base_records=out["base"]["records"], base_starts=out["base"]["starts"],
+                second_row=second_row)
+
+
+def _stop_ref_check(defer=False):
+    """Back-to-back frames with a high pulse early in each start bit
+    (_stop_ref_streams): both implementations agree (_compare, with
+    _shift_zero_check), the channel against its parts alone
+    (_receiver_alone_check), the lead of every start spec 4.3's placement
+    table (_lead_oracle, which derives each frame's S from its own shift),
+    and every frame as sent: its data, no flag, no false start, its
+    timestamp its own start edge. Then STOP_REF_EXAMPLE
+    (_stop_ref_example_check) and STOP_REF_BOUND_EXAMPLE
+    (_stop_ref_bound_example_check). Must exercise at every rate shifts of
+    1 and 2, frames behind a shifted frame, starts on S or the tick after
+    it, and runs in which the stop reference tick changes a start against
+    S the last stop sample tick; and runs in which S from Z changes a
+    start against S from the base edge. Returns the counts; the frames not
+    as sent, each with its stimulus, fail the check (with ``defer``, they
+    are returned in ``_stop_ref_check.not_as_sent`` for the caller to fail
+    on)."""
+    cover = Counter()
+    not_as_sent = []
+    before = _shift_zero_check.cover["runs_that_differ"]
+    before_base = _shift_zero_check.cover["runs_that_differ_base"]
+    for rate in STOP_REF_RATES:
+        differ = _shift_zero_check.cover["runs_that_differ"]
+        differ_base = _shift_zero_check.cover["runs_that_differ_base"]
+        for number, stream in _stop_ref_streams(rate):
+            label = f"stop reference {rate} {number}"
+            pend, transitions, end = stream.stimulus()
+            model = RxModel(8, 32)
+            for item in pend:
+                model.set_cfg(*item)
+            ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
+            trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+            _receiver_alone_check(label, model, pend, trace, end, ts_of)
+            assert model.starts == _lead_oracle(trace), (label, model.starts)
+            placements = _start_placements(trace)
+            by_start = {f.start_cycle: f for f in frames}
+            cover["frames"] += len(stream.plan)
+            cover["streams"] += 1
+            for index, (cycle, shift) in enumerate(model.shifts):
+                cover[f"shift_{shift}_{rate}"] += 1
+                place = placements[cycle]
+                cover[f"row_{place['row']}"] += 1
+                if index and model.shifts[index - 1][1] and cycle in by_start:
+                    cover[f"behind_shift_{rate}"] += 1
+            got = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in frames]
+            want = [(*item["want"], item["start_edge"]) for item in stream.plan]
+            if got == want and not model.false_starts:
+                for item, frame in zip(stream.plan, frames):
+                    offset = placements[frame.start_cycle]["placed"] - item["first"]
+                    cover[f"placed_{offset}"] += 1
+                continue
+            wrong = next(k for k in range(len(want)) if k >= len(got) or got[k] != want[k])
+            not_as_sent.append(_stop_ref_failure(label, stream, transitions, frames, placements,
+                                                 wrong, model))
+        cover[f"changed_by_stop_ref_{rate}"] = \
+            _shift_zero_check.cover["runs_that_differ"] - differ
+        cover[f"changed_against_base_{rate}"] = \
+            _shift_zero_check.cover["runs_that_differ_base"] - differ_base
+    cover["changed_by_stop_ref"] = _shift_zero_check.cover["runs_that_differ"] - before
+    cover["changed_against_base"] = \
+        _shift_zero_check.cover["runs_that_differ_base"] - before_base
+    cover["not_as_sent"] = len(not_as_sent)
+    _stop_ref_check.example = _stop_ref_example_check()
+    _stop_ref_check.bound_example = _stop_ref_bound_example_check()
+    wanted = [f"{name}_{rate}" for rate in STOP_REF_RATES
+              for name in ("shift_1", "shift_2", "behind_shift", "changed_by_stop_ref")] + [
+        "row_near_s", "row_later", "changed_against_base"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"stop-reference cases not exercised: {missing} ({dict(cover)})"
+    _stop_ref_check.not_as_sent = not_as_sent
+    if not defer:
+        assert not not_as_sent, "\n".join(not_as_sent)
+    return dict(cover)
+
+
+def _stop_ref_failure(label, stream, transitions, frames, placements, wrong, model):
+    """The text for a stop-reference stream whose frame ``wrong`` (index in
+    the plan) is not as sent: that frame and the one before it as sent
+    (start edge, data, pulse, first tick) and as received (the frame
+    started from that start edge up to the next one: data, flags, the
+    placement table's row, the cycles of its ticks A, B and E, Y, Z and
+    the placement in ticks from A, base, bound and est as ages (ticks
+    before E), shift, its S), the frame before's S against the frame's
+    first tick, the stream's adoption and increment and its sync
+    transitions over the two frames."""
+    ticks = stream.ticks
+    index_of = {cycle: index for index, cycle in enumerate(ticks)}
+    edges = [item["start_edge"] for item in stream.plan] + [NEVER]
+    lines = [f"{label}: frame {wrong} not as sent; channel adopts baud_inc "
+             f"{stream.cfg.baud_inc} (ACC_W 32) in cycle {stream.adopt}; cycles of sync "
+             f"(rx_i transitions one cycle earlier); false starts {model.false_starts}"]
+    for number in range(max(0, wrong - 1), wrong + 1):
+        item = stream.plan[number]
+        text = (f"  frame {number} sent {item['want'][0]:#04x}, start edge {item['start_edge']}, "
+                f"first tick {ticks[item['first']]}, high pulse {item['pulse']} (first "
+                f"cycle, first cycle after)")
+        by_start = {f.start_cycle: f for f in frames}
+        window = [cycle for cycle, _ in model.starts if edges[number] <= cycle < edges[number + 1]]
+        if not window:
+            text += "; no start"
+        for cycle in window:
+            place = placements[cycle]
+            text += (f"; start in cycle {cycle}: row {place['row']}, A {ticks[place['A']]} "
+                     f"B {ticks[place['B']]} E {ticks[place['E']]}, from A: Y "
+                     f"{place['Y'] - place['A']}, Z {place['Z'] - place['A']}, placed "
+                     f"{place['placed'] - place['A']}; base {place['E'] - place['Y']} "
+                     f"bound {place['E'] - place['Z']} est {place['est']} shift "
+                     f"{place['shift']}; placed {place['placed'] - item['first']} from the "
+                     f"sent first tick; ")
+            frame = by_start.get(cycle)
+            if frame is None:
+                later = [c for c, _ in model.starts if c > cycle] + [NEVER]
+                text += "false start" if any(cycle < c < later[0] for c in model.false_starts) \
+                    else "no record"
+                continue
+            text += (f"received {frame.data:#04x} parity_err {frame.parity_err} framing_err "
+                     f"{frame.framing_err} brk {frame.brk} edge {frame.edge_cycle}")
+            refs = [c for c in model.stop_ref_ticks
+                    if frame.start_cycle < c <= frame.line_done_cycle]
+            if refs and number + 1 < len(stream.plan):
+                following = stream.plan[number + 1]["first"]
+                text += f"; its S tick {refs[0]}, {index_of[refs[0]] - following} ticks from " \
+                        f"the next frame's first tick"
+        lines.append(text)
+    first = stream.plan[max(0, wrong - 1)]["start_edge"]
+    last = stream.plan[wrong + 1]["start_edge"] if wrong + 1 < len(stream.plan) else NEVER
+    shown = [(c + 1, level) for c, level in transitions if first <= c + 1 < last]
+    lines.append(f"  sync transitions {shown}")
+    return "\n".join(lines)
+
+
+# ------------------------------------------------------------------ findings
+# Frames not as sent, or placed outside spec 4.3's margins, that the checks
+# below find: (check, text with the stimulus and a per-frame trace). With
+# _self_check's ``defer`` they are kept for the caller to fail on, all of
+# them; else the first one fails its check.
+_FINDINGS = []
+_DEFER = [False]
+# Receiver states in the traces of _frame_trace.
+STATE_LETTERS = "HSDP12BW"
+
+
+def _finding(check, text):
+    """A frame not as sent or outside a margin, found by ``check``: kept
+    (_DEFER) or an AssertionError now."""
+    if not _DEFER[0]:
+        raise AssertionError(f"{check}: {text}")
+    _FINDINGS.append((check, text))
+
+
+def _frame_trace(trace, placements, start_edge, sent, frames, end_edge=NEVER):
+    """A per-frame trace for a report, from a per-clock trace (_brute_channel)
+    and its placements (_start_placements): the frame sent (its start edge,
+    ``sent`` the text of its data and pulse), the tick at or after the edge,
+    every start from the edge up to ``end_edge`` (the next frame's start
+    edge) with its placement table row, A, B, E, Y and Z as tick cycles,
+    est, lead, shift, the placed tick's offset from the edge's first tick,
+    and its record (data, flags, edge cycle) or the false start; and the
+    tick samples from four ticks
+    before the start edge to four after the first start, as cycle:sync with
+    the filtered line and the receiver state (STATE_LETTERS: HUNT, START,
+    DATA, PARITY, STOP1, STOP2, BREAK_WAIT, LINE_WAIT) in that cycle."""
+    ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+    first = bisect_right(ticks, start_edge - 1)
+    by_start = {f.start_cycle: f for f in frames}
+    text = [f"start edge (sync) {start_edge}, its first tick {ticks[first]}; sent {sent}"]
+    starts = [start for start, _ in trace["starts"] if start_edge <= start < end_edge]
+    for start in starts:
+        place = placements[start]
+        cycle_of = {key: ticks[place[key]] for key in "ABEYZ"}
+        line = (f"start {start}: row {place['row']}, A {cycle_of['A']} B {cycle_of['B']} E "
+                f"{cycle_of['E']} Y {cycle_of['Y']} Z {cycle_of['Z']}, est {place['est']} lead "
+                f"{place['est'] - FILTER_DELAY} shift {place['shift']}, placed "
+                f"{place['placed'] - first:+d} ticks from the edge's first tick; ")
+        frame = by_start.get(start)
+        if frame is not None:
+            line += (f"record {frame.data:#04x} parity_err {frame.parity_err} framing_err "
+                     f"{frame.framing_err} brk {frame.brk} edge {frame.edge_cycle}")
+        else:
+            later = [cycle for cycle, _ in trace["starts"] if cycle > start] + [NEVER]
+            line += "no record (false start)" if any(
+                start < cycle < later[0] for cycle in trace["false_starts"]) else "no record"
+        text.append(line)
+    if not starts:
+        text.append("no start")
+    last = placements[starts[0]]["E"] + 5 if starts else first + 12
+    begin = max(min([first] + [placements[start]["A"] for start in starts[:1]]) - 4, 0)
+    text.append("ticks (cycle:sync line state) " + " ".join(
+        f"{cycle}:{trace['sync'][cycle]}{trace['line'][cycle]}"
+        f"{STATE_LETTERS[trace['states'][cycle]]}"
+        for cycle in ticks[begin:min(last, len(ticks))]))
+    return "\n    ".join(text)
+
+
+# --------------------------------------------------- the seven-sample start bit
+# Spec 4.3's margins name one start bit outside them: where the tick period
+# is not a whole number of clocks a start bit can hold seven tick samples,
+# and a high pulse on exactly three of them from its second, third or fourth
+# can keep the filter from flipping before data bit 0; with data bit 0 high
+# the frame then gets no start. The checks below keep such frames not as
+# sent here, (check, text with the stimulus and a per-frame trace), for the
+# caller to count and print; any other frame not as sent is a finding.
+_SEVEN_SAMPLE = []
+# The second, third and fourth tick sample of a start bit (indices from 0):
+# where the first of a high pulse's three may lie in a seven-sample start bit.
+SEVEN_SAMPLE_PULSE_FIRST = (1, 2, 3)
+
+
+def _seven_sample_start(ticks, start_edge, bit_end, pulse):
+    """Whether a start bit from the clock ``start_edge`` up to the clock
+    before ``bit_end`` is spec 4.3's seven-sample start bit: it holds seven
+    tick samples and the high pulse ``pulse`` (first cycle, clock samples;
+    None: no pulse) covers exactly three of them in a row, the first of them
+    its second, third or fourth."""
+    if pulse is None:
+        return False
+    begin, length = pulse
+    first = bisect_right(ticks, start_edge - 1)
+    samples = [tick for tick in ticks[first:first + 9] if tick < bit_end]
+    covered = [k for k, tick in enumerate(samples) if begin <= tick < begin + length]
+    return len(samples) == 7 and len(covered) == 3 and covered[2] - covered[0] == 2 \
+        and covered[0] in SEVEN_SAMPLE_PULSE_FIRST
+
+
+def _not_as_sent(check, text, seven_sample):
+    """A frame not as sent, found by ``check``: kept in _SEVEN_SAMPLE when
+    its start bit is the seven-sample start bit of spec 4.3's margins
+    (``seven_sample``), else a finding (_finding)."""
+    if seven_sample:
+        _SEVEN_SAMPLE.append((check, text))
+    else:
+        _finding(check, text)
+
+
+# The seven-sample start bit at 8.02 clocks a tick (baud_inc 535,532,082 at
+# ACC_W 32, adopted in cycle 5, so that the increment counts from cycle 6),
+# in the cycles of sync_i (rx_i one cycle earlier at the first flop): an 8N1
+# 0xBF whose start bit, from the clock after tick 4818, holds seven tick
+# samples, with a high pulse from the clock of its third to that of its
+# fifth; (baud_inc, adoption cycle, sync transitions, start edge, data, the
+# pulse's first and last cycle, the start bit's tick samples and the first
+# of data bit 0, the tick before the edge, end cycle). The filter never
+# flips in the start bit, and data bit 0 is high.
+SEVEN_SAMPLE_EXAMPLE = (535_532_082, 5,
+                        ((4819, 0), (4843, 1), (4860, 0), (4883, 1), (5268, 0), (5332, 1)),
+                        4819, 0xBF, (4843, 4859),
+                        (4827, 4835, 4843, 4851, 4859, 4867, 4875, 4883), 4818, 6400)
+
+
+def _seven_sample_example_check():
+    """SEVEN_SAMPLE_EXAMPLE at the channel level: the ticks it names are the
+    accumulator's, the start bit holds the seven tick samples named and the
+    pulse exactly the third to fifth (_seven_sample_start); both
+    implementations agree, the channel against its parts alone too. The
+    frame not as sent is kept in _SEVEN_SAMPLE. Returns the records (data,
+    edge cycle, flags), the starts and the false starts."""
+    from model.ot_types import ChCfg
+    inc, adopt, sync, start_edge, data, (pulse_first, pulse_last), named, before, end = \
+        SEVEN_SAMPLE_EXAMPLE
+    name = "seven-sample example"
+    ticks = tick_cycles([(adopt + 1, inc)], end, 32)
+    tick_set = set(ticks)
+    assert set(named) | {before} <= tick_set, (name, "the example's ticks differ")
+    assert [t for t in ticks if before < t < sync[3][0]] == list(named[:-1]) \
+        and sync[3] == (named[-1], 1), (name, "the start bit's tick samples differ")
+    assert [t for t in named if pulse_first <= t <= pulse_last] == list(named[2:5]) \
+        and (pulse_first, pulse_last) == (named[2], named[4]), (name, "the pulse differs")
+    pulse = (pulse_first, pulse_last + 1 - pulse_first)
+    assert _seven_sample_start(ticks, start_edge, sync[3][0], pulse), name
+    cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+    pend = [(adopt, cfg)]
+    transitions = [(cycle - 1, level) for cycle, level in sync]
+    model = RxModel(8, 32)
+    for item in pend:
+        model.set_cfg(*item)
+    trace, frames = _compare(name, model, pend, transitions, end, 8, lambda c: c)
+    _receiver_alone_check(name, model, pend, trace, end, lambda c: c)
+    assert model.starts == _lead_oracle(trace), (name, model.starts)
+    records = [(f.data, f.edge_cycle, f.parity_err, f.framing_err, f.brk) for f in frames]
+    if records != [(data, start_edge, 0, 0, 0)] or model.false_starts:
+        _not_as_sent(name, f"{name}: {data:#04x} not as sent; channel adopts baud_inc {inc} "
+                     f"(ACC_W 32, 8N1) in cycle {adopt}; sync transitions {sync}\n  "
+                     + _frame_trace(trace, _start_placements(trace), start_edge,
+                                    f"{data:#04x}, high pulse {pulse_first}..{pulse_last}",
+                                    frames), True)
+    return dict(records=records, starts=model.starts, false_starts=model.false_starts)
+
+
+# The start-bit sweep at START_BIT_SWEEP_RATE: every start edge clock of a
+# tick period (its lag before the first tick at or after it, 0..ceil(P)-1)
+# and every place in the tick pattern whose start bit holds seven tick
+# samples, x every high pulse start 1..ceil(3P) clocks after the edge, x
+# every pulse length 1..ceil(2P) clock samples (under two ticks: three tick
+# samples only from the first's clock to the third's); once after an idle
+# gap of START_BIT_SWEEP_GAP_BITS, once back to back (runs of up to
+# START_BIT_SWEEP_RUN_MAX frames, each right behind the one before at the
+# nominal rate with a combination for the tick phase it lands on, a clean
+# frame right behind the last; the places of a seven-sample start bit,
+# which a frame at the nominal rate lands on about once in fifty, only
+# after the idle gap). START_BIT_SWEEP_STREAM_FRAMES frames a stream (one
+# comparison of the two implementations); the channel against its parts
+# alone on every START_BIT_SWEEP_ALONE_EVERY-th stream.
+START_BIT_SWEEP_RATE = "p8.02"
+START_BIT_SWEEP_GAP_BITS = 2
+START_BIT_SWEEP_RUN_MAX = 12
+START_BIT_SWEEP_STREAM_FRAMES = 24
+START_BIT_SWEEP_ALONE_EVERY = 4
+
+
+class _StartBitSweepStream:
+    """One stream of the start-bit sweep: 8N1 at START_BIT_SWEEP_RATE, the
+    channel adopting in cycle ``adopt``; frames as the sender at the
+    nominal rate puts them (bit k's edge round(8kP) clocks after the start
+    edge); ``levels`` holds sync, ``plan`` a dict per frame."""
+
+    def __init__(self, adopt, horizon):
+        from model.ot_types import ChCfg
+        inc = MEND_RATES[START_BIT_SWEEP_RATE]
+        self.period = (1 << 32) / inc
+        self.bit = 8 * self.period
+        self.adopt = adopt
+        self.cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1,
+                         trig_break_en=1)
+        self.ticks = tick_cycles([(adopt + 1, inc)], horizon, 32)
+        self.levels, self.plan = [], []
+
+    def edges(self, start_edge):
+        return [start_edge + round(k * self.bit) for k in range(11)]
+
+    def places(self, start_edge):
+        """The keys of the combinations a start edge at ``start_edge`` can
+        take: ("short", clocks to its next eight ticks) if its start bit
+        holds seven tick samples, then ("lag", its lag)."""
+        first = bisect_right(self.ticks, start_edge - 1)
+        pattern = tuple(tick - start_edge for tick in self.ticks[first:first + 8])
+        keys = [("lag", pattern[0])]
+        if sum(clocks < round(self.bit) for clocks in pattern) == 7:
+            keys.insert(0, ("short", pattern))
+        return keys
+
+    def put(self, start_edge, data, pulse, **facts):
+        """A frame from ``start_edge`` with ``pulse`` (first cycle, clock
+        samples) of level 1 or None; returns its next start edge (the clock
+        of its stop bit's end)."""
+        edges = self.edges(start_edge)
+        bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+        self.levels += list(zip(edges, bits))
+        covered = []
+        if pulse is not None:
+            begin, length = pulse
+            first = bisect_right(self.ticks, start_edge - 1)
+            covered = [k for k in range(8) if begin <= self.ticks[first + k] < begin + length]
+            assert len(covered) < 3 or (len(covered) == 3 and self.ticks[first + covered[0]]
+                                        == begin and self.ticks[first + covered[2]]
+                                        == begin + length - 1), (pulse, covered)
+            assert begin + length + 1 <= edges[1], (pulse, edges[:2])
+            self.levels += [(begin, 1), (begin + length, 0)]
+        first = bisect_right(self.ticks, start_edge - 1)
+        self.plan.append(dict(start_edge=start_edge, data=data, pulse=pulse, covered=covered,
+                              samples=sum(tick < edges[1]
+                                          for tick in self.ticks[first:first + 9]),
+                              seven_sample=_seven_sample_start(self.ticks, start_edge,
+                                                               edges[1], pulse), **facts))
+        return edges[10]
+
+    def stimulus(self):
+        """(pending copies, rx_i transitions, end cycle: three bit times
+        after the last frame's stop bit)."""
+        levels = normalize(self.levels)
+        end = self.plan[-1]["start_edge"] + round(13 * self.bit)
+        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
+
+
+def _start_bit_sweep_combos():
+    """The keys (_StartBitSweepStream.places) of the start-bit sweep with
+    their (pulse start offset, length) combinations, in order."""
+    inc = MEND_RATES[START_BIT_SWEEP_RATE]
+    gap = -(-(1 << 32) // inc)
+    three = -(-3 * (1 << 32) // inc)
+    longest = -(-2 * (1 << 32) // inc)
+    probe = _StartBitSweepStream(0, 4000 + 60 * gap * 8)
+    shorts = sorted({key for edge in range(2000, 2000 + 60 * gap)
+                     for key in probe.places(edge) if key[0] == "short"})
+    pairs = [(offset, length) for offset in range(1, three + 1)
+             for length in range(1, longest + 1)]
+    return [("lag", lag) for lag in range(gap)] + shorts, pairs
+
+
+def _start_bit_sweep_streams(rng):
+    """The streams of the start-bit sweep, each as (pass,
+    _StartBitSweepStream): the idle-gap pass, then the back-to-back pass
+    (_start_bit_sweep_combos)."""
+    keys, pairs = _start_bit_sweep_combos()
+    for which in ("gap", "behind"):
+        left = {key: list(pairs) for key in keys if which == "gap" or key[0] == "lag"}
+        count = 0
+        # frames of up to 13 bits with the gap, a scan of up to 50 ticks each
+        horizon = (START_BIT_SWEEP_STREAM_FRAMES + 2 * START_BIT_SWEEP_RUN_MAX + 4) * 1300
+        while any(left.values()):
+            stream = _StartBitSweepStream(rng.randint(0, 5), horizon)
+            yield which, _start_bit_sweep_fill(stream, which, left, rng, count)
+            count += len(stream.plan)
+
+
+def _start_bit_sweep_fill(stream, which, left, rng, number):
+    """Fills ``stream`` with START_BIT_SWEEP_STREAM_FRAMES frames or more (a
+    back-to-back run is not cut) from the combinations ``left`` (popped).
+    Data random, data bit 0 alternately 1 and 0 by frame number."""
+    gap = round(START_BIT_SWEEP_GAP_BITS * stream.bit)
+    earliest = 3 * round(stream.bit) + stream.adopt + 8
+
+    def data_for(index):
+        return rng.getrandbits(8) & 0xFE | index % 2
+
+    def scan(test):
+        for edge in range(earliest, earliest + 200 * 16):
+            if test(edge):
+                return edge
+        raise AssertionError(f"start-bit sweep: no place from cycle {earliest}")
+
+    while len(stream.plan) < START_BIT_SWEEP_STREAM_FRAMES and any(left.values()):
+        if which == "gap":
+            edge = scan(lambda e: any(left.get(key) for key in stream.places(e)))
+            key = next(key for key in stream.places(edge) if left.get(key))
+            offset, length = left[key].pop(0)
+            after = stream.put(edge, data_for(number + len(stream.plan)),
+                               (edge + offset, length), key=key, which=which)
+            earliest = after + gap
+            continue
+        # a run: a clean frame whose next start edge lands on a place left
+        lead = scan(lambda e: any(left.get(key) for key in stream.places(
+            stream.edges(e)[10])))
+        edge = stream.put(lead, data_for(number + len(stream.plan)), None, key=None,
+                          which="run lead")
+        run = 0
+        while run < START_BIT_SWEEP_RUN_MAX:
+            key = next((key for key in stream.places(edge) if left.get(key)), None)
+            if key is None:
+                break
+            offset, length = left[key].pop(0)
+            edge = stream.put(edge, data_for(number + len(stream.plan)),
+                              (edge + offset, length), key=key, which=which)
+            run += 1
+        earliest = stream.put(edge, data_for(number + len(stream.plan)), None, key=None,
+                              which="run end") + gap
+    return stream
+
+
+def _frames_by_plan(plan, frames, model):
+    """The records of each frame sent: those whose HUNT->START cycle lies
+    from its start edge up to the next frame's; and the false starts
+    there."""
+    edges = [item["start_edge"] for item in plan] + [NEVER]
+    out = []
+    for index in range(len(plan)):
+        low, high = edges[index], edges[index + 1]
+        out.append(([f for f in frames if low <= f.start_cycle < high],
+                    [c for c in model.false_starts if low <= c < high]))
+    return out
+
+
+def _start_bit_sweep_check():
+    """The start-bit sweep (_start_bit_sweep_streams): both implementations
+    agree on every stream (_compare, the channel against its parts alone on
+    some, every lead the placement table's), and every frame is as sent:
+    one record, its data, no flag, stamped with its own start edge, no false
+    start. Frames not as sent are kept (_not_as_sent), each with its trace
+    (_frame_trace): in _SEVEN_SAMPLE for a seven-sample start bit, else as
+    findings. Must exercise both passes and, after the idle gap, start bits
+    of seven tick samples with the pulse on the third to fifth of them (from
+    the third's clock to the fifth's) and data bit 0 high and low. Returns
+    the counts: frames by pass, placements from the edge's first tick,
+    seven-sample start bits by data bit 0, and frames not as sent by (pass,
+    tick samples covered)."""
+    import random
+    rng = random.Random("rx-model-self-check-start-bit-sweep")
+    cover = Counter()
+    for number, (which, stream) in enumerate(_start_bit_sweep_streams(rng)):
+        label = f"start-bit sweep {which} {number}"
+        pend, transitions, end = stream.stimulus()
+        model = RxModel(8, 32)
+        for item in pend:
+            model.set_cfg(*item)
+        ts_of = lambda c: 7 + 3 * c  # noqa: E731  distinct value per cycle
+        trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+        if number % START_BIT_SWEEP_ALONE_EVERY == 0:
+            _receiver_alone_check(label, model, pend, trace, end, ts_of)
+        assert model.starts == _lead_oracle(trace), (label, model.starts)
+        placements = _start_placements(trace)
+        cover["streams"] += 1
+        received = _frames_by_plan(stream.plan, frames, model)
+        ticks = stream.ticks
+        for index, (item, (got, false_starts)) in enumerate(zip(stream.plan, received)):
+            cover[f"frames_{item['which']}"] += 1
+            exact = item["samples"] == 7 and item["covered"] == [2, 3, 4]
+            cover[f"short_exact_{item['which']}_bit0_{item['data'] & 1}"] += exact
+            cover[f"seven_sample_{item['which']}_bit0_{item['data'] & 1}"] += \
+                item["seven_sample"]
+            fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in got]
+            if fields == [(item["data"], 0, 0, 0, item["start_edge"])] and not false_starts:
+                place = placements[got[0].start_cycle]
+                offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
+                cover[f"placed_{offset}".replace("-", "minus")] += 1
+                continue
+            cover[f"not_as_sent_{item['which']}_{tuple(item['covered'])}"] += 1
+            cover["not_as_sent"] += 1
+            cover["not_as_sent_seven_sample"] += item["seven_sample"]
+            nxt = stream.plan[index + 1]["start_edge"] if index + 1 < len(stream.plan) \
+                else NEVER
+            texts = []
+            for back in (index - 1, index):
+                if back < 0:
+                    continue
+                sent = stream.plan[back]
+                texts.append(_frame_trace(
+                    trace, placements, sent["start_edge"],
+                    f"{sent['data']:#04x} ({sent['which']}, {sent['samples']} tick samples "
+                    f"in its start bit), high pulse (first cycle, clock samples) "
+                    f"{sent['pulse']} on its tick samples {sent['covered']}", frames,
+                    stream.plan[back + 1]["start_edge"] if back < index else nxt))
+            _not_as_sent("start-bit sweep", f"{label}: frame {index} not as sent; channel "
+                         f"adopts baud_inc {stream.cfg.baud_inc} (ACC_W 32, 8N1) in cycle "
+                         f"{stream.adopt}; cycles of sync (rx_i one cycle earlier)\n  "
+                         + "\n  ".join(texts), item["seven_sample"])
+    wanted = ["frames_gap", "frames_behind", "short_exact_gap_bit0_0",
+              "short_exact_gap_bit0_1"]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"start-bit sweep cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+# A low pulse on the idle line, then a high level on exactly three tick
+# samples and a start edge (spec 4.3's margins: a pulse on an idle line less
+# than three ticks before a start edge counts as that frame's pulse, placed
+# -3..0; the line alone cannot tell it from the seven-sample start bit): at
+# each of these rates an 8N1 0x3C whose start edge comes on the clock after
+# a high level on exactly three tick samples (from the first's clock to the
+# third's), behind a low pulse under two ticks on the two tick samples
+# before them (from the first's clock to the clock before the third high
+# one); the edge lock keeps the pulse's edge. (rate, data.)
+IDLE_THREE_HIGH_CASES = (("p3.3", 0x3C), ("p8.02", 0x3C), ("p9.44", 0x3C),
+                         ("p54.254", 0x3C))
+
+
+def _idle_three_high_check():
+    """IDLE_THREE_HIGH_CASES: both implementations agree, and each frame is
+    as sent and placed within IDLE_PULSE_OFFSETS of its first tick; a frame
+    not so is a finding with its trace. Returns per case the record (data,
+    framing_err, parity_err, edge cycle) and the placement's offset."""
+    from model.ot_types import ChCfg
+    out = {}
+    for rate, data in IDLE_THREE_HIGH_CASES:
+        inc = MEND_RATES.get(rate) or STOP_PULSE_RATES[rate]
+        adopt, period = 5, (1 << 32) / inc
+        bit = 8 * period
+        ticks = tick_cycles([(adopt + 1, inc)], int(24 * bit) + 400, 32)
+        first = bisect_right(ticks, round(3 * bit) + 40)
+        while ticks[first + 2] - ticks[first] >= 2 * period:
+            first += 1          # the pulse under two ticks
+        begin, rise = ticks[first], ticks[first + 2]
+        start_edge = ticks[first + 4] + 1
+        bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+        levels = normalize([(begin, 0), (rise, 1)] + [
+            (start_edge + round(k * bit), level) for k, level in enumerate(bits)])
+        cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+        pend = [(adopt, cfg)]
+        transitions = [(c - 1, level) for c, level in levels]
+        end = start_edge + round(12 * bit)
+        label = f"idle pulse, three high tick samples {rate}"
+        model = RxModel(8, 32)
+        model.set_cfg(*pend[0])
+        trace, frames = _compare(label, model, pend, transitions, end, 8, lambda c: c)
+        _receiver_alone_check(label, model, pend, trace, end, lambda c: c)
+        assert model.starts == _lead_oracle(trace), (label, model.starts)
+        placements = _start_placements(trace)
+        offsets = [placements[f.start_cycle]["placed"] - bisect_right(ticks, start_edge - 1)
+                   for f in frames]
+        out[rate] = dict(records=[(f.data, f.framing_err, f.parity_err, f.edge_cycle)
+                                  for f in frames], placed=offsets)
+        if [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames] == [(data, 0, 0, 0)] \
+                and not model.false_starts and offsets[0] in IDLE_PULSE_OFFSETS:
+            continue
+        _finding("idle pulse, three high tick samples", f"{label}: the frame not as sent or "
+                 f"placed outside {IDLE_PULSE_OFFSETS}; channel adopts baud_inc {inc} (ACC_W 32, "
+                 f"8N1) in cycle {adopt}; sync transitions {levels[:4]}...; cycles of sync "
+                 f"(rx_i one cycle earlier); low pulse {begin}..{rise - 1} ({rise - begin} "
+                 f"clocks, 2P {2 * period:.2f}), high {rise}..{start_edge - 1} on ticks "
+                 f"{ticks[first + 2:first + 5]}\n  "
+                 + _frame_trace(trace, placements, start_edge, f"{data:#04x}", frames))
+    return out
+
+
+# Random streams of one pulse per frame (spec 4.3's margins): rates (with
+# weights) and formats; frames per stream.
+ONE_PULSE_RATES = (("p3.3", 3), ("p4.29", 3), ("p8.02", 3), ("p9.44", 3), ("p54.254", 1))
+ONE_PULSE_STREAMS = 300
+ONE_PULSE_FRAMES = (4, 9)
+
+
+def _one_pulse_trial(rng):
+    """A stream of 8x frames at the nominal rate, random format (5..9 data
+    bits, parity none, even or odd, one or two stop bits), mostly back to
+    back, else behind one to three idle bits, each with one pulse under two
+    ticks (1..ceil(2P) clock samples; three tick samples only from the
+    first's clock to the third's) of the other level anywhere in one of its
+    bits (a clock of the bit's level on each side) or, behind an idle gap,
+    a low pulse on the idle line before it. Returns (pending copies, rx_i
+    transitions, end cycle, ticks, plan: per frame its start edge, data and
+    the fields expected, the pulse (position or "idle", level, first cycle,
+    clock samples, tick samples covered) and whether its start bit is the
+    seven-sample start bit (_seven_sample_start))."""
+    from model.ot_types import ChCfg
+    names, weights = zip(*ONE_PULSE_RATES)
+    rate = rng.choices(names, weights)[0]
+    inc = MEND_RATES.get(rate) or STOP_PULSE_RATES[rate]
+    cfg = ChCfg(enable=1, baud_inc=inc, data_bits=rng.randint(5, 9), parity=rng.randint(0, 2),
+                two_stop=rng.randint(0, 1), trig_framing_en=1, trig_break_en=1)
+    adopt = rng.randint(0, 5)
+    period = (1 << 32) / inc
+    bit = 8 * period
+    longest = -(-2 * (1 << 32) // inc)
+    count = rng.randint(*ONE_PULSE_FRAMES)
+    nbits = 1 + cfg.data_bits + (cfg.parity != PAR_NONE) + 1 + cfg.two_stop
+    ticks = tick_cycles([(adopt + 1, inc)], int((count + 1) * (nbits + 4) * bit) + 200, 32)
+    levels, plan = [], []
+    start_edge = adopt + 8 + round(3 * bit) + rng.randint(0, int(period))
+    phase = rng.random()
+    gap_before = True
+    for _ in range(count):
+        data = rng.getrandbits(cfg.data_bits)
+        bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
+        if cfg.parity != PAR_NONE:
+            bits.append((bin(data).count("1") + (cfg.parity == PAR_ODD)) % 2)
+        bits += [1] * (1 + cfg.two_stop)
+        edges = [start_edge + round(k * bit + phase) - round(phase) for k in range(nbits + 1)]
+        pulse = None
+        for _ in range(100):
+            idle = gap_before and rng.random() < 0.2
+            if idle:
+                # on the idle line, ending up to four ticks before the edge
+                level, low, high = 0, start_edge - round(4 * period) - longest, start_edge - 2
+                position = "idle"
+            else:
+                position = rng.randrange(nbits)
+                level = 1 - bits[position]
+                low, high = edges[position] + 1, edges[position + 1] - 2
+            length = rng.randint(1, longest)
+            begin = rng.randint(low, high)
+            if begin + length > high + 1:
+                continue
+            index = bisect_right(ticks, begin - 1)
+            covered = [t for t in ticks[index:index + 4] if t < begin + length]
+            if len(covered) < 3 or (len(covered) == 3 and covered[0] == begin
+                                    and covered[2] == begin + length - 1):
+                pulse = (position, level, begin, length, len(covered))
+                break
+        levels += list(zip(edges, bits))
+        if pulse is not None:
+            levels += [(pulse[2], pulse[1]), (pulse[2] + pulse[3], 1 - pulse[1])]
+        plan.append(dict(start_edge=start_edge, data=data, bits=bits, pulse=pulse,
+                         want=(data, 0, 0, 0), seven_sample=pulse is not None
+                         and pulse[0] == 0 and _seven_sample_start(
+                             ticks, start_edge, edges[1], pulse[2:4])))
+        gap_before = rng.random() < 0.35
+        start_edge = edges[-1] + (round(rng.randint(1, 3) * bit) + rng.randint(0, 3)
+                                  if gap_before else 0)
+    end = start_edge + round(3 * bit)
+    levels = normalize(levels)
+    return rate, [(adopt, cfg)], [(c - 1, level) for c, level in levels], end, ticks, plan
+
+
+def _one_pulse_check(count=ONE_PULSE_STREAMS):
+    """Random streams of one pulse per frame (_one_pulse_trial): both
+    implementations agree (_compare, the channel against its parts alone,
+    every lead the placement table's), and every frame is as sent: one
+    record, its data, no flag, no false start, its timestamp the last load
+    of the edge register at or before its start edge (_start_edges with the
+    run's set cycles: a low pulse on the idle line just before the edge
+    gives its own). Frames not as sent, and frames behind a low pulse on
+    the idle line placed outside IDLE_PULSE_OFFSETS from their first tick,
+    are findings with their trace; a frame not as sent whose start bit is
+    the seven-sample start bit is kept in _SEVEN_SAMPLE instead.
+    Returns the counts: frames by rate and by the pulse's place, the
+    placements from the edge's first tick by the pulse's place, and the
+    frames not as sent."""
+    import random
+    rng = random.Random("rx-model-self-check-one-pulse")
+    cover = Counter()
+    for trial in range(count):
+        rate, pend, transitions, end, ticks, plan = _one_pulse_trial(rng)
+        label = f"one pulse {trial} ({rate})"
+        model = RxModel(8, 32)
+        for item in pend:
+            model.set_cfg(*item)
+        ts_of = lambda c: 3 + 7 * c  # noqa: E731  distinct value per cycle
+        trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+        _receiver_alone_check(label, model, pend, trace, end, ts_of)
+        assert model.starts == _lead_oracle(trace), (label, model.starts)
+        placements = _start_placements(trace)
+        loads = _start_edges([(c + 1, level) for c, level in transitions], ticks,
+                             model.set_cycles)
+        cfg = pend[0][1]
+        stop1 = 1 + cfg.data_bits + (cfg.parity != PAR_NONE)
+        received = _frames_by_plan(plan, frames, model)
+        cover[f"frames_{rate}"] += len(plan)
+        for index, (item, (got, false_starts)) in enumerate(zip(plan, received)):
+            pulse = item["pulse"]
+            where = "none" if pulse is None else "idle" if pulse[0] == "idle" else \
+                "start" if pulse[0] == 0 else "stop" if pulse[0] >= stop1 else \
+                "parity" if pulse[0] == stop1 - 1 and cfg.parity != PAR_NONE else "data"
+            cover[f"pulse_{where}"] += 1
+            edge = max(c for c in loads if c <= item["start_edge"])
+            fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in got]
+            if fields == [(*item["want"], edge)] and not false_starts:
+                place = placements[got[0].start_cycle]
+                offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
+                cover[f"{where}_placed_{offset}".replace("-", "minus")] += 1
+                if where != "idle" or offset in IDLE_PULSE_OFFSETS:
+                    continue
+                what = f"placed {offset:+d} ticks from its first tick, outside " \
+                    f"{IDLE_PULSE_OFFSETS}"
+            else:
+                what = "not as sent"
+                cover[f"not_as_sent_{where}"] += 1
+                cover["not_as_sent"] += 1
+                cover["not_as_sent_seven_sample"] += item["seven_sample"]
+            texts = []
+            for back in (index - 1, index):
+                if back < 0:
+                    continue
+                sent = plan[back]
+                texts.append(_frame_trace(
+                    trace, placements, sent["start_edge"],
+                    f"bits {sent['bits']} (data {sent['data']:#04x}), pulse (bit position or "
+                    f"idle, level, first cycle, clock samples, tick samples covered) "
+                    f"{sent['pulse']}", frames,
+                    plan[back + 1]["start_edge"] if back + 1 < len(plan) else NEVER))
+            _not_as_sent("one pulse per frame", f"{label}: frame {index} {what} (pulse "
+                         f"{where}); channel adopts baud_inc {cfg.baud_inc} (ACC_W 32, "
+                         f"{cfg.data_bits} data bits, parity {cfg.parity}, two_stop "
+                         f"{cfg.two_stop}) in cycle {pend[0][0]}; cycles of sync (rx_i one "
+                         f"cycle earlier)\n  " + "\n  ".join(texts),
+                         item["seven_sample"] and what == "not as sent")
+    wanted = [f"frames_{rate}" for rate, _ in ONE_PULSE_RATES] + [
+        f"pulse_{where}" for where in ("idle", "start", "data", "parity", "stop")]
+    missing = [name for name in wanted if not cover[name]]
+    assert not missing, f"one-pulse cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+# The customer cases of one 8x channel, ACC_W 32, 8N1, in the cycles the
+# records count (the timestamp of the cycle; rx_i low in cycle c gives a
+# record stamped c): (name, baud_inc, rx_i levels from the cycle named,
+# end cycle, records (data, timestamp) sent). The channel adopts its
+# settings in cycle -3, so that its increment counts from cycle -2.
+def _customer_frame(first, bit, data):
+    """rx_i levels of an 8N1 frame sent from cycle ``first``, bits of ``bit``
+    clocks rounded to the clock."""
+    bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+    return [(first + round(k * bit), level) for k, level in enumerate(bits)]
+
+
+CUSTOMER_CASES = (
+    ("0x5A, a low pulse in its stop bit, 0xA5 behind it; 8.020 clocks a tick", 535_532_082,
+     _customer_frame(5, 8 * (1 << 32) / 535_532_082, 0x11) + [
+         (968, 0), (1096, 1), (1160, 0), (1224, 1), (1353, 0), (1417, 1), (1481, 0),
+         (1545, 1), (1568, 0), (1585, 1), (1609, 0), (1673, 1), (1738, 0), (1802, 1),
+         (1866, 0), (1994, 1), (2058, 0), (2123, 1)],
+     2800, ((0x11, 5), (0x5A, 968), (0xA5, 1609))),
+    ("0x5A, a low pulse in its stop bit, 0xA5 behind it; 9.44 clocks a tick", 454_975_349,
+     _customer_frame(5, 8 * (1 << 32) / 454_975_349, 0x11)
+     + _customer_frame(941, 8 * (1 << 32) / 454_975_349, 0x5A) + [(1649, 0), (1668, 1)]
+     + _customer_frame(1696, 8 * (1 << 32) / 454_975_349, 0xA5),
+     3000, ((0x11, 5), (0x5A, 941), (0xA5, 1696))),
+    ("0x8D, a high pulse over its edge's first three tick samples; 3.300 clocks a tick",
+     1_301_505_241,
+     [(83, 0), (86, 1), (93, 0), (109, 1), (136, 0), (162, 1), (215, 0), (294, 1)],
+     600, ((0x8D, 83),)),
+    ("0x75, a high pulse 2.96 tick periods after its edge; 9.44 clocks a tick", 454_975_349,
+     [(309, 0), (336, 1), (355, 0), (384, 1), (460, 0), (535, 1), (611, 0), (686, 1),
+      (913, 0), (988, 1)],
+     1400, ((0x75, 309),)),
+)
+# Model cycle of the customer cases' cycle 0, so that the adoption comes
+# after reset.
+CUSTOMER_OFFSET = 10
+
+
+def _customer_check():
+    """The customer cases (CUSTOMER_CASES) fed at the channel level: the
+    ticks from the phase accumulator at their increment, the tick samples
+    the cases name (rx_i two cycles before the tick), sync rx_i two cycles
+    later. Both implementations agree, and the records are the frames sent,
+    no flags, each stamped with its own start edge (the edge register's
+    cycle less TsSyncLatency, spec 4.4). Returns per case the records
+    [(data, timestamp, parity_err, framing_err, brk)], the starts [(cycle,
+    lead)] and the set cycles, in the cases' cycles."""
+    from model.ot_types import ChCfg
+    out = {}
+    for name, inc, levels, end, sent in CUSTOMER_CASES:
+        cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+        pend = [(CUSTOMER_OFFSET - 3, cfg)]
+        model = RxModel(8, 32)
+        for item in pend:
+            model.set_cfg(*item)
+        # rx_i in cycle c is held by the first synchronizer flop from c + 1
+        transitions = [(c + 1 + CUSTOMER_OFFSET, level) for c, level in sorted(levels)]
+        _, frames = _compare(name, model, pend, transitions, end + CUSTOMER_OFFSET, 8,
+                             lambda c: c - CUSTOMER_OFFSET)
+        got = [(f.data, f.ts - TS_SYNC_LATENCY, f.parity_err, f.framing_err, f.brk)
+               for f in frames]
+        assert got == [(data, ts, 0, 0, 0) for data, ts in sent], (name, got)
+        out[name] = dict(records=got,
+                         starts=[(c - CUSTOMER_OFFSET, lead) for c, lead in model.starts],
+                         sets=[c - CUSTOMER_OFFSET for c in model.set_cycles],
+                         false_starts=[c - CUSTOMER_OFFSET for c in model.false_starts])
+    return out
+
+
+def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     """Event model against the per-clock simulation on random short streams,
     then on streams aimed at LINE_WAIT (framing errors with long low stop
     bits), then on streams aimed at the start-edge lock (high runs of three
@@ -3158,14 +4969,34 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     with a low pulse at the end of a stop bit that the edge lock keeps and
     the next frame right behind, with high pulses early in a start bit and
     with low pulses on an idle line just before a start edge
-    (_next_edge_check); the second set must
-    exercise every LINE_WAIT path but the completion on a low filtered line,
-    which the stop-pulse streams place, the third every release case of
-    the lock, the fourth every disabled kind."""
+    (_next_edge_check), then the sweeps of the 8x stop set
+    (_stop_set_check) and of high pulses early in a start bit
+    (_start_pulse_check), then the customer cases (_customer_check), then
+    back-to-back frames with a high pulse early in each start bit and the
+    examples of the stop reference tick (_stop_ref_check), then the
+    seven-sample start bit's example (_seven_sample_example_check), the
+    start-bit sweep at 8.02 clocks a tick (_start_bit_sweep_check), low
+    pulses on the idle line before three high tick samples
+    (_idle_three_high_check) and random streams with one pulse per frame
+    (_one_pulse_check); with ``defer`` the frames not as sent or outside a
+    margin that the checks find (_stop_ref_check's and the findings,
+    _finding) are left in ``_self_check.not_as_sent`` for the caller to
+    fail on; the frames not as sent whose start bit is the seven-sample
+    start bit of spec 4.3's margins are left in ``_self_check.seven_sample``
+    (check, text) whether or not ``defer``, to count, not to fail on;
+    every 8x comparison also checks that frames behind
+    a frame with shift 0 behave as with S the last stop sample tick, and
+    frames behind one whose Y is its Z as with S from the base edge
+    (_shift_zero_check). The second set must exercise every
+    LINE_WAIT path, the third every release case of the lock, the fourth
+    every disabled kind."""
     import random
     from collections import Counter
     from model.ot_types import ChCfg, baud_inc_for
     rng = random.Random("rx-model-self-check")
+    _DEFER[0] = defer
+    del _FINDINGS[:]
+    del _SEVEN_SAMPLE[:]
     adopt_cover = Counter()
     for trial in range(count):
         oversample, pend, transitions, end = _random_trial(rng)
@@ -3248,6 +5079,22 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
     _clear_check()
     _self_check.clear_cover = _clear_check.cover
     _self_check.start_estimate_cover = _start_estimate_check()
+    _self_check.stop_set_cover = _stop_set_check()
+    _self_check.start_pulse_cover = _start_pulse_check()
+    _self_check.customer = _customer_check()
+    _self_check.stop_ref_cover = _stop_ref_check(defer=defer)
+    _self_check.stop_ref_example = _stop_ref_check.example
+    _self_check.stop_ref_bound_example = _stop_ref_check.bound_example
+    _self_check.seven_sample_example = _seven_sample_example_check()
+    _self_check.start_bit_sweep_cover = _start_bit_sweep_check()
+    _self_check.idle_three_high = _idle_three_high_check()
+    _self_check.one_pulse_cover = _one_pulse_check()
+    _self_check.not_as_sent = _stop_ref_check.not_as_sent + [
+        f"{check}: {text}" for check, text in _FINDINGS]
+    _self_check.findings_by_check = dict(Counter(check for check, _ in _FINDINGS))
+    _self_check.seven_sample = list(_SEVEN_SAMPLE)
+    _self_check.seven_sample_by_check = dict(Counter(check for check, _ in _SEVEN_SAMPLE))
+    _self_check.shift_zero_cover = dict(_shift_zero_check.cover)
     # The lead of every start of the random and start-edge streams against
     # the rule read directly is checked there too (below, on fresh runs).
     lead_rng = random.Random("rx-model-self-check-lead")
@@ -3282,12 +5129,56 @@ def _self_check(count=300, resync_count=200, start_edge_count=60):
 
 
 if __name__ == "__main__":
-    print(f"rx_model self-check: {_self_check()} random channel streams agree (adoptions: "
+    print(f"rx_model self-check: {_self_check(defer=True)} random channel streams agree "
+          f"(adoptions: "
           f"{_self_check.adopt_cover}), and the LINE_WAIT streams: "
           f"{_self_check.line_wait_cover}, the start-edge streams: "
           f"{_self_check.start_edge_cover}, the ts_clear streams: {_self_check.clear_cover}, "
           f"the start-estimate streams: {_self_check.start_estimate_cover}, the "
           f"disabled-edge streams: {_self_check.disabled_edge_cover}, the stop-pulse "
           f"streams: {_self_check.stop_pulse_cover}, the back-to-back pulse streams: "
-          f"{_self_check.back_to_back_cover}, and the next-edge streams: "
-          f"{_self_check.next_edge_cover}")
+          f"{_self_check.back_to_back_cover}, the next-edge streams: "
+          f"{_self_check.next_edge_cover}, the stop-set sweep: {_self_check.stop_set_cover}, "
+          f"the start-pulse sweep: {_self_check.start_pulse_cover}")
+    for name, result in _self_check.customer.items():
+        records = [(f"{data:#04x}", ts, *flags) for data, ts, *flags in result["records"]]
+        print(f"customer case {name}: records (data, ts, parity_err, framing_err, brk) "
+              f"{records}; starts (cycle, lead) {result['starts']}; set cycles "
+              f"{result['sets']}; false starts {result['false_starts']}")
+    print(f"the stop-reference streams: {_self_check.stop_ref_cover}; the 8x runs against "
+          f"S the last stop sample tick and S from the base edge: "
+          f"{_self_check.shift_zero_cover}")
+    example = _self_check.stop_ref_example
+
+    def records_of(records):
+        return [(f"{data:#04x}", ts, *flags) for data, ts, *flags in records]
+
+    print(f"stop reference example: records (data, ts, parity_err, framing_err, brk) "
+          f"{records_of(example['records'])}; starts (cycle, lead) {example['starts']}; "
+          f"shifts {example['shifts']}; with S the last stop sample tick "
+          f"{records_of(example['before'])}")
+    bound = _self_check.stop_ref_bound_example
+    print(f"stop reference bound example, frames {STOP_REF_BOUND_EXAMPLE[2]} and "
+          f"{STOP_REF_BOUND_EXAMPLE[2] + 1}: records (data, edge, parity_err, framing_err, "
+          f"brk) {records_of(bound['records'])}, starts (cycle, lead, shift) "
+          f"{bound['starts']}; with S from the base edge {records_of(bound['base_records'])}, "
+          f"starts {bound['base_starts']}; frames in the second row with Y two ticks after "
+          f"A {bound['second_row']}")
+    seven = _self_check.seven_sample_example
+    print(f"seven-sample start bit example: records (data, edge, parity_err, framing_err, "
+          f"brk) {records_of(seven['records'])}; starts (cycle, lead) {seven['starts']}; "
+          f"false starts {seven['false_starts']}")
+    print(f"the start-bit sweep: {_self_check.start_bit_sweep_cover}; idle pulse before "
+          f"three high tick samples: {_self_check.idle_three_high}; the one-pulse streams: "
+          f"{_self_check.one_pulse_cover}")
+    # The weakness spec 4.3's margins state: counted and shown, not failed on.
+    for check, text in _self_check.seven_sample:
+        print(f"seven-sample start bit, {check}: {text}")
+    print(f"frames not as sent with a seven-sample start bit (spec 4.3's margins, not "
+          f"checked): {len(_self_check.seven_sample)} (by check: "
+          f"{_self_check.seven_sample_by_check})")
+    for text in _self_check.not_as_sent:
+        print(text)
+    assert not _self_check.not_as_sent, (
+        f"{len(_self_check.not_as_sent)} frames not as sent or outside a margin (by check: "
+        f"{_self_check.findings_by_check}, and stop-reference streams)")
