@@ -52,13 +52,13 @@ CASES = (0x5A, 0x00)       # a frame with a low data bit 7, and an all-zero fram
 RING_BASE, RING_BYTES = 0x0020_0000, 2048
 
 
-def tick_cycles(inc_from, end_cycle):
+def tick_cycles(inc_from, end_cycle, baud_inc=BAUD_INC):
     """Tick cycles of the phase accumulator (spec section 3) when baud_inc is
-    0 before cycle ``inc_from`` and BAUD_INC from it on: acc is 0 in that
-    cycle, and the k-th carry sets tick in cycle inc_from + ceil(k 2^ACC_W / BAUD_INC)."""
+    0 before cycle ``inc_from`` and ``baud_inc`` from it on: acc is 0 in that
+    cycle, and the k-th carry sets tick in cycle inc_from + ceil(k 2^ACC_W / baud_inc)."""
     out, index = [], 1
     while True:
-        cycle = inc_from + -(-(index << ACC_W) // BAUD_INC)
+        cycle = inc_from + -(-(index << ACC_W) // baud_inc)
         if cycle >= end_cycle:
             return out
         out.append(cycle)
@@ -75,39 +75,41 @@ def three_tick_run(ticks, index, gap):
     return ticks[index + 1] - ticks[index] == gap and ticks[index + 2] - ticks[index + 1] == gap
 
 
-async def configure_channel0(bench, two_stop=0):
-    """Channel 0 enabled at BAUD_INC, 8 data bits, no parity, ``two_stop``,
+async def configure_channel0(bench, two_stop=0, baud_inc=BAUD_INC,
+                             ring=(RING_BASE, RING_BYTES)):
+    """Channel 0 enabled at ``baud_inc``, 8 data bits, no parity, ``two_stop``,
     pattern length 1 with mask 0 (every good frame a hit); the others off;
-    pre_depth 1, PULSE mode, the ring cleared; applied. Returns the global
-    settings and the first cycle that uses the increment: applied in cycle
-    a, adopted in a + 1 at an idle point, used from a + 2 on (spec 2.3)."""
-    ch0 = ChCfg(enable=1, baud_inc=BAUD_INC, data_bits=DATA_BITS, parity=PAR_NONE,
+    pre_depth 1, PULSE mode, the ring (base, bytes) cleared; applied.
+    Returns the global settings and the first cycle that uses the
+    increment: applied in cycle a, adopted in a + 1 at an idle point, used
+    from a + 2 on (spec 2.3)."""
+    ch0 = ChCfg(enable=1, baud_inc=baud_inc, data_bits=DATA_BITS, parity=PAR_NONE,
                 two_stop=two_stop, pat_len=1, pat_byte=[0, 0, 0, 0], pat_mask=[0, 0, 0, 0])
     chans = [ch0] + [ChCfg() for _ in range(N_CH - 1)]
-    glb = GlbCfg(ring_base=RING_BASE, ring_size=RING_BYTES, pre_depth=1, trig_mode=TRIG_PULSE,
+    glb = GlbCfg(ring_base=ring[0], ring_size=ring[1], pre_depth=1, trig_mode=TRIG_PULSE,
                  flush_timeout=0)
     bench.clear_memory(glb.ring_base, glb.ring_size)
     await bench.apply(chans, glb)
     return glb, bench.apply_log[-1][0] + 2
 
 
-async def drain_and_read_line(bench, inc_from, starts=None):
-    """Three bit times after the driver's last change, disarm and drain;
-    channel 0's line as recorded and its tick cycles to the end, checked
-    against the model's tick generator; with ``starts`` {byte: the cycle
-    rx_i is first sampled low}, each start edge on the line (high before,
-    low for three cycles) and its first low tick sample. Returns the end
-    cycle, the line, sync by cycle, the tick cycles and {byte: first low
-    tick sample index}."""
-    await ClockCycles(bench.dut.clk_i, round(3 * BIT_CLOCKS))
+async def drain_and_read_line(bench, inc_from, starts=None, baud_inc=BAUD_INC):
+    """Three bit times (at ``baud_inc``) after the driver's last change,
+    disarm and drain; channel 0's line as recorded and its tick cycles to
+    the end, checked against the model's tick generator; with ``starts``
+    {byte: the cycle rx_i is first sampled low}, each start edge on the line
+    (high before, low for three cycles) and its first low tick sample.
+    Returns the end cycle, the line, sync by cycle, the tick cycles and
+    {byte: first low tick sample index}."""
+    await ClockCycles(bench.dut.clk_i, round(3 * OVERSAMPLE * ((1 << ACC_W) / baud_inc)))
     await bench.disarm_and_drain()
     end_cycle = bench.cycle_now()
     meta = rx_model.Levels(bench.transitions()[0])
 
     def sync(cycle):
         return meta.at(cycle - 1)
-    ticks = tick_cycles(inc_from, end_cycle)
-    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, BAUD_INC)], end_cycle, ACC_W), \
+    ticks = tick_cycles(inc_from, end_cycle, baud_inc)
+    assert ticks == rx_model.tick_cycles([(-1, 0), (inc_from, baud_inc)], end_cycle, ACC_W), \
         "the tick rule of section 3 and the model's tick generator disagree"
     first_low = {}
     for byte, begin in (starts or {}).items():

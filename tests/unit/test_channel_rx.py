@@ -21,6 +21,15 @@ BUILD = {
         {"name": "t3_sweep_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_sweep_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_sweep_os8_d", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_os8_d", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_os8_e", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_runs_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_runs_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_start_runs_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_stop_set_os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
     ],
     "timeout_s": 1500,
 }
@@ -267,6 +276,7 @@ class ChannelBench:
         self.model_false_starts = model.false_starts
         self.model_starts = model.starts
         self.model_stop_high_line_low = model.stop_high_line_low
+        self.model_set_cycles = model.set_cycles
         return expected
 
     def source(self, bits, stop_bits, bit_ns):
@@ -899,10 +909,23 @@ T3_LONGEST_REPEATS = 4
 
 
 def t3_increment(rate):
-    """baud_inc at this variant's ACC_W for "115200" or "fast"."""
+    """baud_inc at this variant's ACC_W for "115200", "fast" or a tick period
+    in clocks."""
     if rate == "115200":
         return baud_inc_for(BAUD, OS, acc_w=ACC_W_PARAM)
-    return round((1 << ACC_W_PARAM) / T3_FAST_TICK_CYCLES)
+    return round((1 << ACC_W_PARAM) / (T3_FAST_TICK_CYCLES if rate == "fast" else rate))
+
+
+async def t3_channel(dut, increment, **fields):
+    """The channel bench started and cfg_for(baud_inc=increment, **fields)
+    adopted. Returns the bench, the tick grid, the tick period P and the bit
+    time in ps."""
+    bench = ChannelBench(dut)
+    await bench.start()
+    await bench.apply(cfg_for(baud_inc=increment, **fields))
+    grid = TickGrid(bench.adopts[-1], increment)
+    period = (1 << ACC_W_PARAM) / increment
+    return bench, grid, period, OS * period * PERIOD_PS
 
 
 def sample_tick_index(position):
@@ -938,6 +961,30 @@ class TickGrid:
         self.upto(cycle)
         index = bisect.bisect_left(self.ticks, cycle)
         return self.ticks[index - count]
+
+
+def t3_edges(bench, start_ps, bit_ps, width):
+    """The bit edges on rx_i of a frame of ``width`` bits from start_ps (and
+    the end of its last bit), and the cycles in which the synchronized line
+    shows them."""
+    edge_times = [t3_off_clock(bench, start_ps + position * bit_ps)
+                  for position in range(width + 1)]
+    return edge_times, [bench.cycle_of(t) + 1 for t in edge_times]
+
+
+def t3_bits(data, tail=(1,)):
+    """The levels of a frame's bits: the start bit, eight data bits and
+    ``tail`` (parity and stop bits)."""
+    return [0] + [(data >> k) & 1 for k in range(8)] + list(tail)
+
+
+def t3_received(bench, starts):
+    """The records of each frame sent, by the frame in whose span (from its
+    entry in ``starts``, a cycle) each became valid."""
+    received = [[] for _ in starts]
+    for cycle, frame in bench.frames:
+        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    return received
 
 
 def t3_off_clock(bench, time_ps):
@@ -1006,14 +1053,7 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
     on or after the tick four before its sample tick and ends before that
     tick; t3_stop_sweep covers the three tick samples that end there."""
     rng = random.Random(seed)
-    increment = t3_increment(rate)
-    period = (1 << ACC_W_PARAM) / increment
-    bench = ChannelBench(dut)
-    await bench.start()
-    cfg = cfg_for(baud_inc=increment, idle_gap=1)
-    await bench.apply(cfg)
-    grid = TickGrid(bench.adopts[-1], increment)
-    bit_ps = OS * period * PERIOD_PS
+    bench, grid, period, bit_ps = await t3_channel(dut, t3_increment(rate), idle_gap=1)
     phases = math.ceil(period)
     limit = math.ceil(2 * period)
     combos = [(length, phase) for length in lengths for phase in range(phases)] * repeats
@@ -1035,9 +1075,7 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
     for index, (idle_combo, bit_combos) in enumerate(plan):
         data = rng.getrandbits(8)
         start_ps = off_clock(frame_ps)
-        edge_times = [off_clock(start_ps + position * bit_ps) for position in range(11)]
-        # Cycles in which the synchronized line shows each bit edge.
-        sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
+        edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, 10)
         low = grid.at_or_after(sync_edges[0], 3)
         start_cycle = low[2] + 1          # HUNT->START on a clean line (spec 4.2, 4.3)
         ticks = [low[2]] + grid.at_or_after(start_cycle + 1, sample_tick_index(9) + 1)
@@ -1059,8 +1097,7 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
             moves_start |= first <= start_cycle
             pulses.append((first, length))
             in_frames += 1
-        await t3_drive(bench, zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] + [1]),
-                       pulses)
+        await t3_drive(bench, zip(edge_times, t3_bits(data)), pulses)
         sent.append(data)
         starts.append(start_cycle)
         clean_start.append(not moves_start)
@@ -1068,10 +1105,7 @@ async def t3_sweep(dut, rate, lengths, repeats, seed, longest_repeats=T3_LONGEST
         frame_edges.append(sync_edges[0])
         frame_ps = start_ps + (10 + T3_GAP_BITS) * bit_ps
     await Timer(int(3 * bit_ps), unit="ps")
-    # Each record goes with the frame sent in whose span it became valid.
-    received = [[] for _ in sent]
-    for cycle, frame in bench.frames:
-        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    received = t3_received(bench, starts)
 
     def combos_of(index):
         idle_combo, bit_combos = plan[index]
@@ -1221,9 +1255,7 @@ def t3_stop_frame(bench, grid, period, start_ps, width, placed):
     bit_ps = OS * period * PERIOD_PS
     positions = list(range(9, width))
     for moved in range(4 * OS):
-        edge_times = [t3_off_clock(bench, start_ps + position * bit_ps)
-                      for position in range(width + 1)]
-        sync_edges = [bench.cycle_of(t) + 1 for t in edge_times]
+        edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, width)
         low = grid.at_or_after(sync_edges[0], 3)
         start_cycle = low[2] + 1      # HUNT->START on a clean line
         ticks = [low[2]] + grid.at_or_after(start_cycle + 1, sample_tick_index(width - 1) + 1)
@@ -1262,14 +1294,10 @@ async def t3_stop_start(dut, rate, lengths, repeats):
     settings other than two_stop, the tick grid, the tick period P,
     ceil(2P), the bit time in ps and the combinations."""
     increment = t3_increment(rate)
-    period = (1 << ACC_W_PARAM) / increment
+    triggers = dict(trig_framing_en=1, trig_break_en=1)
+    settings = dict(baud_inc=increment, **triggers)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, two_stop=0, **triggers)
     limit = math.ceil(2 * period)
-    bench = ChannelBench(dut)
-    await bench.start()
-    settings = dict(baud_inc=increment, trig_framing_en=1, trig_break_en=1)
-    await bench.apply(cfg_for(two_stop=0, **settings))
-    grid = TickGrid(bench.adopts[-1], increment)
-    bit_ps = OS * period * PERIOD_PS
     combos = [(placement, length) for length in lengths for placement in T3_STOP_PLACEMENTS]
     if limit in lengths:
         combos += [("three", limit)] * T3_STOP_THREE_REPEATS
@@ -1325,8 +1353,7 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
                 moves += moved
                 pulses = t3_stop_pulses(sync_edges, samples, stops, placed, length, pulses_by,
                                         three_by)
-                levels = list(zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] +
-                                  list(stops)))
+                levels = list(zip(edge_times, t3_bits(data, stops)))
                 brk = data == 0 and stops[0] == 0
                 idle_bits = 0
                 if stops[-1] == 0:
@@ -1353,9 +1380,7 @@ async def t3_stop_sweep(dut, rate, lengths, repeats, seed):
                     pulse_end_ps = bench.edge0_ps + (first + clocks) * PERIOD_PS
                     frame_ps = max(frame_ps, pulse_end_ps + 4 * period * PERIOD_PS)
     await Timer(int(3 * bit_ps), unit="ps")
-    received = [[] for _ in sent]
-    for cycle, frame in bench.frames:
-        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    received = t3_received(bench, starts)
     wrong = [index for index, got in enumerate(received)
              if [(f.data, f.framing_err, f.brk, f.trigger, f.parity_err) for f in got] !=
              [expected[index] + (0,)]]
@@ -1571,9 +1596,7 @@ async def t3_stop_behind(dut, rate, lengths, repeats, seed):
                                     three_by)
             # The frame behind: its start edge where the last stop bit ends.
             kind = T3_BEHIND_KINDS[len(sent) // 2 % len(T3_BEHIND_KINDS)]
-            behind_edges = [t3_off_clock(bench, edge_times[width] + position * bit_ps)
-                            for position in range(width + 1)]
-            behind_sync = [bench.cycle_of(t) + 1 for t in behind_edges]
+            behind_edges, behind_sync = t3_edges(bench, edge_times[width], bit_ps, width)
             turns[kind] = turns.get(kind, -1) + 1
             position, pulse, exact, moved_earlier = t3_behind_pulse(
                 grid, kind, length, limit, behind_sync, turns[kind])
@@ -1585,10 +1608,8 @@ async def t3_stop_behind(dut, rate, lengths, repeats, seed):
             kinds_by[kind] = kinds_by.get(kind, 0) + 1
             kinds_three[kind] = kinds_three.get(kind, 0) + exact
             positions_by[position] = positions_by.get(position, 0) + 1
-            levels = list(zip(edge_times, [0] + [(data >> k) & 1 for k in range(8)] +
-                              list(stops)))
-            levels += list(zip(behind_edges, [0] + [(behind_data >> k) & 1 for k in range(8)] +
-                               list(stops)))
+            levels = list(zip(edge_times, t3_bits(data, stops)))
+            levels += list(zip(behind_edges, t3_bits(behind_data, stops)))
             await t3_drive(bench, levels, pulses + [pulse])
             sent += [data, behind_data]
             starts += [start_cycle, behind_start]
@@ -1608,9 +1629,7 @@ async def t3_stop_behind(dut, rate, lengths, repeats, seed):
                 frame_ps = max(frame_ps, bench.edge0_ps + sum(pulse) * PERIOD_PS +
                                4 * period * PERIOD_PS)
     await Timer(int(3 * bit_ps), unit="ps")
-    received = [[] for _ in sent]
-    for cycle, frame in bench.frames:
-        received[max(bisect.bisect_right(starts, cycle) - 1, 0)].append(frame)
+    received = t3_received(bench, starts)
     wrong = [index for index, got in enumerate(received)
              if [(f.data, f.framing_err, f.brk, f.trigger, f.parity_err) for f in got] !=
              [(sent[index], 0, 0, 0, 0)]]
@@ -1688,6 +1707,634 @@ async def t3_stop_behind_fast_os8(dut):
     """T3 on the stop samples at 8x, tick period 3.3 clocks, the next frame
     right behind with a pulse of its own, 20 times over."""
     await t3_stop_behind(dut, "fast", t3_lengths("fast"), 20, "channel-rx-t3-behind-fast-os8")
+
+
+# ------------------- T3 at 8x, a high pulse early in the start bit (spec 4.3, 4.4)
+# The tick phase of a start edge: the clocks from the last tick at or before
+# the cycle in which the synchronized line shows the edge to that cycle (0:
+# that tick samples the start bit), 0 .. ceil(P) - 1. The pulse starts 0 ..
+# ceil(3P) - 1 clocks after that cycle, on every clock of the start bit's
+# first three tick periods; at 0 it begins with the edge, which the line then
+# shows when the pulse ends. A pulse of up to ceil(2P) clock samples reaches
+# three tick samples only from the first's clock to the third's. The frames
+# come first with T3_START_GAP_BITS bit times of idle line before each, then
+# back to back: each start edge where the stop bit before it ends, in runs
+# behind a clean frame sent after the idle gap, each frame with a
+# combination of the tick phase the run brings it to.
+T3_START_GAP_BITS = 2
+# Sender start edges, in ns after a rising edge: clear of the clock edges and
+# of the pulses' changes in mid-cycle.
+T3_EDGE_NS = tuple(range(1, 9)) + tuple(range(12, 20))
+# How far the search for a start edge at a given place goes, in cycles.
+T3_SCAN_CYCLES = 10_000
+
+
+def t3_place(grid, cycle, pattern=0):
+    """Where a start edge that the synchronized line shows from ``cycle`` on
+    lies against the ticks: its tick phase; with ``pattern`` > 0, together
+    with the clocks from ``cycle`` to each of the next ``pattern`` ticks (its
+    place in the accumulator's tick pattern)."""
+    phase = cycle - grid.before(cycle + 1, 1)
+    if not pattern:
+        return phase
+    return phase, tuple(tick - cycle for tick in grid.at_or_after(cycle, pattern))
+
+
+def t3_cycle_at(grid, cycle, place, pattern=0):
+    """The first cycle from ``cycle`` on at ``place`` (t3_place)."""
+    for candidate in range(cycle, cycle + T3_SCAN_CYCLES):
+        if t3_place(grid, candidate, pattern) == place:
+            return candidate
+    raise AssertionError(f"no start edge at {place} from cycle {cycle} on")
+
+
+def t3_time_for(bench, cycle, ns):
+    """A moment for a change on rx_i that the synchronized line shows from
+    ``cycle`` on: ``ns`` (T3_EDGE_NS) after the rising edge before the one
+    that samples it."""
+    assert ns in T3_EDGE_NS, ns
+    return bench.edge0_ps + (cycle - 2) * PERIOD_PS + ns * 1000
+
+
+def t3_spans(starts, period):
+    """The cycles from which the records of each frame sent are counted: a
+    record becomes valid at its frame's end, which may come a few ticks
+    after the start edge of a frame right behind, so from mid-frame."""
+    return [edge + 5 * OS * period for edge in starts]
+
+
+def t3_list(values):
+    """A short text for a list of integers: a range when consecutive."""
+    values = list(values)
+    if len(values) > 2 and values == list(range(values[0], values[-1] + 1)):
+        return f"{values[0]}..{values[-1]}"
+    return "/".join(map(str, values))
+
+
+def t3_short_exact(grid, sync_edges, first, length):
+    """Whether a frame's start bit holds OS - 1 tick samples (the ticks in
+    the cycles in which the synchronized line shows it) and a pulse of
+    ``length`` clock samples from cycle ``first`` covers exactly its third
+    to fifth, from the third's clock to the fifth's: at 8x the filter does
+    not flip before data bit 0, and with data bit 0 high the frame gets no
+    start, the start bit that spec 4.3's margins leave outside them."""
+    samples = t3_bit_samples(grid, sync_edges, 0)
+    return (len(samples) == OS - 1 and samples[2] == first and
+            samples[4] == first + length - 1)
+
+
+def t3_short_place(grid, cycle, clocks):
+    """For a start edge that the synchronized line shows from ``cycle`` on,
+    its start bit ``clocks`` long: ("short", its place in the tick pattern
+    with OS ticks) if the start bit holds OS - 1 tick samples, else None."""
+    place = t3_place(grid, cycle, OS)
+    return ("short", place) if sum(ticks < clocks for ticks in place[1]) == OS - 1 else None
+
+
+def t3_short_time(bench, grid, earliest, place, bit_ps, rng):
+    """The time of a start edge from cycle ``earliest`` on at ``place``
+    (t3_short_place): in the first cycle at that place in the tick pattern
+    for which one of T3_EDGE_NS (tried in random order) gives a start bit of
+    OS - 1 tick samples."""
+    edge = earliest
+    while True:
+        edge = t3_cycle_at(grid, edge, place[1], OS)
+        for ns in rng.sample(T3_EDGE_NS, len(T3_EDGE_NS)):
+            start_ps = t3_time_for(bench, edge, ns)
+            sync_edges = t3_edges(bench, start_ps, bit_ps, 1)[1]
+            if t3_short_place(grid, edge, sync_edges[1] - sync_edges[0]) == place:
+                return start_ps
+        edge += 1
+
+
+async def t3_start_sweep(dut, tick, lengths, phases, seed, pattern=0, rotate=False,
+                         max_run=None, short_start=False):
+    """8N1 frames at the nominal rate (tick period ``tick`` clocks), one per
+    combination of start-edge tick phase (``phases``), pulse start offset
+    (every clock of the start bit's first three tick periods) and pulse
+    length (``lengths``, clock samples up to ceil(2P)), each with that one
+    high pulse in its start bit: first each after an idle gap, then each
+    right behind the frame before it (T3_START_GAP_BITS). With ``pattern``
+    the edge takes every place in the tick pattern (t3_place with that many
+    ticks) in place of ``phases``; with ``rotate`` each pair of offset and
+    length comes at one of ``phases``, in turn by offset and length. Data
+    random, data bit 0 alternately 1 and 0 (each combination once with
+    each, over the two passes), so that a frame started late or falsely
+    reads it. With ``max_run`` a run holds at most that many frames with a
+    pulse and ends with a clean frame right behind the last of them; the
+    next run comes after the idle gap. With ``short_start`` also, at every
+    place in the tick pattern (t3_place with OS ticks) whose start bit holds
+    OS - 1 tick samples (t3_short_place), a pulse on each three consecutive
+    of its first five that span under two ticks, from the first's clock to
+    the third's, in both passes. The framing and break triggers are on.
+    Each frame gives one record, with its data, no parity error, framing
+    error or break and no trigger; every frame and hit is as the model
+    gives it."""
+    rng = random.Random(seed)
+    bench, grid, period, bit_ps = await t3_channel(dut, t3_increment(tick), trig_framing_en=1,
+                                                   trig_break_en=1)
+    limit = math.ceil(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    offsets = range(math.ceil(3 * period))
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    if pattern:
+        phases = sorted({t3_place(grid, cycle, pattern)
+                         for cycle in range(earliest, earliest + 4 * pattern * math.ceil(period))})
+    if rotate:
+        combos = [(phases[(offset + k) % len(phases)], offset, length)
+                  for k, length in enumerate(lengths) for offset in offsets]
+    else:
+        combos = [(phase, offset, length) for phase in phases for offset in offsets
+                  for length in lengths]
+    shorts = []
+    if short_start:
+        shorts = sorted({place for place in (t3_short_place(grid, cycle, math.floor(OS * period))
+                                             for cycle in range(earliest,
+                                                                earliest + T3_SCAN_CYCLES))
+                         if place})
+        combos += [(place, place[1][1][k], place[1][1][k + 2] - place[1][1][k] + 1)
+                   for place in shorts for k in range(3)
+                   if place[1][1][k + 2] - place[1][1][k] < limit]
+    short_combos = sum(place in shorts for place, _, _ in combos)
+
+    def places_at(start_ps):
+        """The places of a start edge sent at start_ps: with short_start, its
+        place as t3_short_place gives (if any) first."""
+        sync_edges = t3_edges(bench, start_ps, bit_ps, 1)[1]
+        places = [t3_place(grid, sync_edges[0], pattern)]
+        if short_start:
+            places[:0] = [place for place in [t3_short_place(grid, sync_edges[0], sync_edges[1] -
+                                                             sync_edges[0])] if place]
+        return places
+
+    sent, starts, described = [], [], []
+    covered_by = {}             # the tick samples a pulse covers (0: the edge's first) -> pulses
+    short_exact = {}            # pass -> frames as t3_short_exact gives
+    short_frames = set()        # their indices among the frames sent
+
+    async def send_frame(start_ps, index, behind, role=None):
+        """One frame from start_ps with the pulse of combination ``index``
+        (None: none), its pass named ``role`` if given; returns its bit
+        edges and their synchronized cycles."""
+        edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, 10)
+        edge = sync_edges[0]
+        data = rng.getrandbits(8)
+        pulses, covered = [], ()
+        if index is not None:
+            place, offset, length = combos[index]
+            assert place in places_at(start_ps), (index, edge, combos[index])
+            data = data & 0xFE | (index + behind) % 2
+            first = edge + offset
+            ticks = grid.at_or_after(edge, 8)
+            covered = tuple(k for k, cycle in enumerate(ticks) if first <= cycle < first + length)
+            # Under two ticks: three tick samples only from the first's clock to the third's.
+            assert len(covered) < 3 or (len(covered) == 3 and ticks[covered[0]] == first and
+                                        ticks[covered[2]] == first + length - 1), \
+                (combos[index], ticks, covered)
+            assert first + length + 1 <= sync_edges[1], (combos[index], sync_edges[:2])
+            pulses.append((first, length))
+            covered_by[covered] = covered_by.get(covered, 0) + 1
+            if t3_short_exact(grid, sync_edges, first, length):
+                key = role or ("gap", "behind")[behind]
+                short_exact[key] = short_exact.get(key, 0) + 1
+                short_frames.add(len(sent))
+        await t3_drive(bench, zip(edge_times, t3_bits(data)), pulses)
+        sent.append(data)
+        starts.append(edge)
+        described.append((role or ("gap", "behind")[behind],
+                          None if index is None else combos[index], covered, pulses))
+        return edge_times, sync_edges
+
+    for index, (place, _, _) in enumerate(combos):
+        if place in shorts:
+            start_ps = t3_short_time(bench, grid, earliest, place, bit_ps, rng)
+        else:
+            edge = t3_cycle_at(grid, earliest, place, pattern)
+            start_ps = t3_time_for(bench, edge, rng.choice(T3_EDGE_NS))
+        _, sync_edges = await send_frame(start_ps, index, 0)
+        earliest = sync_edges[10] + gap
+    left = {}
+    for index, (place, _, _) in enumerate(combos):
+        left.setdefault(place, []).append(index)
+    runs, run_length, longest, start_ps = 0, 0, 0, None
+
+    async def end_run():
+        """With max_run: the clean frame right behind a run's last frame."""
+        nonlocal earliest
+        if max_run is not None and run_length:
+            _, sync_edges = await send_frame(start_ps, None, 1, "run end")
+            earliest = sync_edges[10] + gap
+
+    while any(left.values()):
+        if start_ps is not None:
+            place = next((place for place in places_at(start_ps) if left.get(place)), None)
+            if place is not None and (max_run is None or run_length < max_run):
+                edge_times, sync_edges = await send_frame(start_ps, left[place].pop(0), 1)
+                start_ps, earliest = edge_times[10], sync_edges[10] + gap
+                run_length += 1
+                longest = max(longest, run_length)
+                continue
+            await end_run()
+        # A new run: a clean frame after the idle gap, at the first cycle
+        # from which the frame right behind it comes at a place with
+        # combinations left.
+        for edge in range(earliest, earliest + T3_SCAN_CYCLES):
+            lead_ps = t3_time_for(bench, edge, rng.choice(T3_EDGE_NS))
+            behind_ps = t3_edges(bench, lead_ps, bit_ps, 10)[0][10]
+            if any(left.get(place) for place in places_at(behind_ps)):
+                break
+        else:
+            raise AssertionError(f"no run from cycle {earliest} to the places left "
+                                 f"{[place for place in left if left[place]]}")
+        edge_times, _ = await send_frame(lead_ps, None, 1)
+        start_ps, run_length = edge_times[10], 0
+        runs += 1
+    await end_run()
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    wrong = [index for index, got in enumerate(received)
+             if [(f.data, f.parity_err, f.framing_err, f.brk, f.trigger) for f in got] !=
+             [(sent[index], 0, 0, 0, 0)]]
+    wrong_by = {}
+    for index in wrong:
+        key = (described[index][0], described[index][2])
+        wrong_by[key] = wrong_by.get(key, 0) + 1
+    # A frame lost to a false start can take the next one with it.
+    leading = [index for index in wrong if index - 1 not in wrong]
+    label = f"T3 start-bit pulse {OS}x, P {period:.3f}"
+    run_text = "each behind a clean frame"
+    if max_run is not None:
+        label += f", runs of up to {max_run}"
+        run_text += (f", of at most {max_run} frames with a pulse (longest {longest}), each "
+                     f"ended by a clean frame right behind its last")
+    if pattern:
+        where = (f"{len(phases)} places of the start edge in the tick pattern (tick phases "
+                 f"{t3_list(sorted({place[0] for place in phases}))})")
+    else:
+        where = f"tick phases {t3_list(phases)} of 0..{math.ceil(period) - 1}"
+    dut._log.info("%s: %d combinations of %s%s, pulse start offset 0..%d clocks and pulse "
+                  "length %s clock samples (ceil(2P) = %d); %d frames, each combination once "
+                  "after an idle gap of %d bit times and once right behind the frame before it "
+                  "(%d runs, %s); pulses by the tick samples they cover "
+                  "(0: the edge's first): %s; %d records, %d frames not as sent (%d of them "
+                  "right after one), by (pass, tick samples covered): %s", label,
+                  len(combos) - short_combos, where,
+                  ", each offset and length at one of them in turn" if rotate else "",
+                  len(offsets) - 1, t3_list(lengths), limit, len(sent), T3_START_GAP_BITS, runs,
+                  run_text, dict(sorted(covered_by.items())), len(bench.frames), len(wrong),
+                  len(wrong) - len(leading), dict(sorted(wrong_by.items())))
+    if short_start:
+        dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples "
+                      "(tick phase, clocks to its %d ticks from the edge on): %s; %d "
+                      "combinations there, a pulse on three of its first five tick samples",
+                      label, len(shorts), OS - 1, OS, [place[1] for place in shorts],
+                      short_combos)
+    # The frames not as sent in runs that begin with such a frame: the
+    # start bit that spec 4.3's margins leave outside them.
+    after_short, wrong_set = set(), set(wrong)
+    for index in (first for first in leading if first in short_frames):
+        while index in wrong_set:
+            after_short.add(index)
+            index += 1
+    dut._log.info("%s: %d frames with a start bit of %d tick samples and a pulse from the "
+                  "clock of its third to that of its fifth, by pass: %s; %d of them not as "
+                  "sent (%d with data bit 0 high); %d of the %d frames not as sent in runs "
+                  "that begin with one of them", label, sum(short_exact.values()), OS - 1,
+                  dict(sorted(short_exact.items())), len(short_frames & wrong_set),
+                  sum(sent[index] & 1 for index in short_frames & wrong_set),
+                  len(after_short), len(wrong))
+    for index in leading[:6]:
+        near = [(cycle, f"{frame.data:#04x}", frame.ts) for cycle, frame in bench.frames
+                if starts[index] <= cycle < (starts + [math.inf] * 2)[index + 2]]
+        dut._log.warning("%s: frame %d (%s, combination (tick phase, offset, length) %s, tick "
+                         "samples covered %s, pulse (first cycle, clock samples) %s), sync_i "
+                         "start edge in cycle %d, sent %#04x; records (valid from cycle, data, "
+                         "ts) up to the next frame's end: %s", label, index,
+                         described[index][0], described[index][1], described[index][2],
+                         described[index][3], starts[index], sent[index], near)
+    assert lengths[-1] <= limit, f"{label}: lengths beyond ceil(2P)"
+    # The design against the model first, so that frames not as sent are
+    # the model's as well.
+    bench.check(label)
+    assert len(bench.frames) == len(sent), \
+        f"{label}: {len(bench.frames)} records for {len(sent)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {leading[:6]}"
+    dut._log.info("%s: %d frames as sent and as the model (%d false starts in the model)",
+                  label, len(sent), len(bench.model_false_starts))
+
+
+# The start-bit sweeps in five variants: _a at 3.3 and 4.29 clocks, _b and _c
+# at 9.44 (tick phases 0..4 and 5..9), _d at 115,200 baud (P = 54.254) with a
+# subset of lengths and tick phases, _e at 8.020.
+T3_START_PARTS = ("t3_start_os8_b", "t3_start_os8_c")
+# At 3.3 clocks the ticks repeat every ten (33 clocks): every place of the
+# edge in that pattern.
+T3_START_PATTERN_TICKS = 10
+# At 115,200 baud: the lengths floor(2P) - 1, floor(2P) and ceil(2P), the
+# pulses that cover two or three tick samples wherever they start, each
+# offset and length at one of the tick phases 0, 1, P/2, ceil(P) - 2 and
+# ceil(P) - 1 in turn.
+T3_START_115200_LENGTHS = (107, 108, 109)
+T3_START_115200_PHASES = (0, 1, 27, 53, 54)
+
+
+@only("t3_start_os8_a", timeout_time=400, timeout_unit="ms")
+async def t3_start_sweep_3p3_os8(dut):
+    """cp_rx_edge_tick_high: T3 at 8x, tick period 3.3 clocks (ACC_W 32): a
+    high pulse of 1..7 clock samples in the start bit at every offset 0..9,
+    the start edge at every place in the tick pattern of ten ticks (33, at
+    tick phases 0..3) (t3_start_sweep)."""
+    await t3_start_sweep(dut, 3.3, t3_lengths(3.3), None, "channel-rx-t3-start-3p3-os8",
+                         pattern=T3_START_PATTERN_TICKS)
+
+
+@only("t3_start_os8_a", timeout_time=400, timeout_unit="ms")
+async def t3_start_sweep_4p29_os8(dut):
+    """cp_rx_edge_tick_high: T3 at 8x, tick period 4.29 clocks: pulses of
+    1..9 clock samples at every offset 0..12 and tick phase 0..4
+    (t3_start_sweep)."""
+    await t3_start_sweep(dut, 4.29, t3_lengths(4.29), range(5), "channel-rx-t3-start-4p29-os8")
+
+
+@only(*T3_START_PARTS, timeout_time=2000, timeout_unit="ms")
+async def t3_start_sweep_9p44_os8(dut):
+    """cp_rx_edge_tick_high: T3 at 8x, tick period 9.44 clocks: pulses of
+    1..19 clock samples at every offset 0..28 and tick phase 0..9, the
+    variants _b and _c taking the tick phases 0..4 and 5..9
+    (t3_start_sweep)."""
+    part = T3_START_PARTS.index(VARIANT)
+    await t3_start_sweep(dut, 9.44, t3_lengths(9.44), range(5 * part, 5 * part + 5),
+                         f"channel-rx-t3-start-9p44-os8-part-{part}")
+
+
+@only("t3_start_os8_d", timeout_time=2000, timeout_unit="ms")
+async def t3_start_sweep_115200_os8(dut):
+    """cp_rx_edge_tick_high: T3 at 8x, 115,200 baud (P = 54.254): pulses of
+    the lengths T3_START_115200_LENGTHS at every offset 0..162, each at one
+    of the tick phases T3_START_115200_PHASES in turn (t3_start_sweep)."""
+    await t3_start_sweep(dut, "115200", T3_START_115200_LENGTHS, T3_START_115200_PHASES,
+                         "channel-rx-t3-start-115200-os8", rotate=True)
+
+
+@only("t3_start_os8_e", timeout_time=2000, timeout_unit="ms")
+async def t3_start_sweep_8p02_os8(dut):
+    """cp_rx_edge_tick_high: T3 at 8x, tick period 8.020 clocks (baud_inc
+    535,532,082): pulses of 1..17 clock samples at every offset 0..24 and
+    tick phase 0..8 (t3_start_sweep)."""
+    await t3_start_sweep(dut, 8.02, t3_lengths(8.02), range(9), "channel-rx-t3-start-8p02-os8")
+
+
+@only("t3_start_os8_e", timeout_time=400, timeout_unit="ms")
+async def t3_start_sweep_8p02_short_os8(dut):
+    """T3 at 8x, tick period 8.020 clocks: at every place in the tick
+    pattern whose start bit holds seven tick samples a pulse on each three
+    consecutive of its first five, from the first's clock to the third's
+    (t3_start_sweep with short_start and no tick phase of its own), among
+    them the start bit that spec 4.3's margins leave outside them (the
+    pulse on its third to fifth, data bit 0 high: the frame gets no
+    start)."""
+    await t3_start_sweep(dut, 8.02, t3_lengths(8.02), (), "channel-rx-t3-start-8p02-short-os8",
+                         short_start=True)
+
+
+# The same sweeps with the frames right behind one another in runs of at
+# most T3_START_MAX_RUN behind their clean lead frame, each run ended by a
+# clean frame right behind its last, which must be received as sent too: a
+# frame with a pulse costs the frame behind it nothing. In the long runs
+# above, a frame with a pulse has another such frame or an idle gap behind
+# it. _a at 4.29 clocks, _b at 9.44 (tick phases 0..4), _c at 115,200 baud.
+T3_START_MAX_RUN = 5
+
+
+@only("t3_start_runs_os8_a", timeout_time=400, timeout_unit="ms")
+async def t3_start_runs_4p29_os8(dut):
+    """cp_rx_edge_tick_high: t3_start_sweep_4p29_os8's combinations, the
+    frames behind one another in runs of at most T3_START_MAX_RUN
+    (t3_start_sweep)."""
+    await t3_start_sweep(dut, 4.29, t3_lengths(4.29), range(5),
+                         "channel-rx-t3-start-runs-4p29-os8", max_run=T3_START_MAX_RUN)
+
+
+@only("t3_start_runs_os8_b", timeout_time=2000, timeout_unit="ms")
+async def t3_start_runs_9p44_os8(dut):
+    """cp_rx_edge_tick_high: t3_start_sweep_9p44_os8's combinations at tick
+    phases 0..4, the frames behind one another in runs of at most
+    T3_START_MAX_RUN (t3_start_sweep)."""
+    await t3_start_sweep(dut, 9.44, t3_lengths(9.44), range(5),
+                         "channel-rx-t3-start-runs-9p44-os8", max_run=T3_START_MAX_RUN)
+
+
+@only("t3_start_runs_os8_c", timeout_time=2000, timeout_unit="ms")
+async def t3_start_runs_115200_os8(dut):
+    """cp_rx_edge_tick_high: t3_start_sweep_115200_os8's combinations, the
+    frames behind one another in runs of at most T3_START_MAX_RUN
+    (t3_start_sweep)."""
+    await t3_start_sweep(dut, "115200", T3_START_115200_LENGTHS, T3_START_115200_PHASES,
+                         "channel-rx-t3-start-runs-115200-os8", rotate=True,
+                         max_run=T3_START_MAX_RUN)
+
+
+# ------ T3 at 8x, a low pulse on a last stop bit after a 0 bit (spec 4.2, 4.3, 4.4)
+# The frame's last stop bit follows a 0 (data bit 7 in 8N1, the parity bit
+# in 8E1 and 8O1) and holds seven or eight tick samples (the ticks in the
+# cycles in which the synchronized line shows it); a low pulse covers exactly
+# three consecutive ones of them, from the first's clock to the third's, where
+# those span floor(2P) clocks, one clean clock before the stop bit ends. The
+# next frame comes right behind it, its start edge where the stop bit ends.
+# Each pair after T3_START_GAP_BITS bit times of idle line, for every
+# start-edge tick phase of the sweep, stop bit of seven and of eight tick
+# samples and first tick sample of the pulse, at the first start edge from
+# there at that phase (within T3_SET_SCAN_TICKS) whose stop bit fits; a stop
+# bit and first tick sample that no phase of the sweep reached, at the first
+# start edge at any phase (within T3_SCAN_CYCLES). Every pair of tick sample
+# count and first tick sample that the tick pattern allows is covered: a
+# stop bit of that many tick samples whose three from that one on span
+# floor(2P) clocks, the third two clocks or more before the bit ends.
+T3_SET_PARITIES = (PAR_NONE, PAR_EVEN, PAR_ODD)
+T3_SET_SCAN_TICKS = 120
+# At 115,200 baud, the tick phases 0, 3, P/2 and ceil(P) - 1.
+T3_SET_115200_PHASES = (0, 3, 27, 54)
+
+
+def t3_bit_samples(grid, sync_edges, position):
+    """The tick samples of bit ``position``: the ticks in the cycles in which
+    the synchronized line shows it."""
+    return [cycle for cycle in grid.at_or_after(sync_edges[position], OS + 2)
+            if cycle < sync_edges[position + 1]]
+
+
+def t3_stop_fits(samples, count, first_index, span, end):
+    """Whether the tick samples of a stop bit ending before cycle ``end`` are
+    ``count`` and three from ``first_index`` on span ``span`` clocks, the
+    last two clocks before the end."""
+    three = samples[first_index:first_index + 3]
+    return len(samples) == count and three[2] - three[0] == span and three[2] + 2 <= end
+
+
+def t3_stop_allowed(grid, cycle, period, span):
+    """The (tick samples, first covered) that the tick pattern allows for a
+    stop bit (of floor(8P) or ceil(8P) clocks on the synchronized line) in
+    the cycles from ``cycle`` on, up to T3_SCAN_CYCLES."""
+    allowed = set()
+    for start in range(cycle, cycle + T3_SCAN_CYCLES):
+        for clocks in {math.floor(OS * period), math.ceil(OS * period)}:
+            samples = [tick for tick in grid.at_or_after(start, OS + 2) if tick < start + clocks]
+            allowed |= {(count, first) for count in (OS - 1, OS) for first in range(count - 2)
+                        if t3_stop_fits(samples, count, first, span, start + clocks)}
+    return allowed
+
+
+def t3_tail(data, parity):
+    """The parity bit (if any) and the stop bit of an 8-bit frame."""
+    return ([parity_of(data, parity)] if parity != PAR_NONE else []) + [1]
+
+
+async def t3_stop_set_sweep(dut, tick, phases, seed):
+    """8N1, 8E1 and 8O1 pairs of frames at the nominal rate (tick period
+    ``tick`` clocks): the first with its bit before the stop bit 0 (data
+    random otherwise) and a low pulse on three tick samples of its stop
+    bit, the second (random data) right behind it. The parity, framing and
+    break triggers are on. Each frame gives one record, with its data, no
+    parity error, framing error or break and no trigger; every frame and
+    hit is as the model gives it; every three consecutive tick samples of a
+    stop bit of seven and of eight that the tick pattern allows are covered
+    in each format."""
+    rng = random.Random(seed)
+    increment = t3_increment(tick)
+    triggers = dict(trig_parity_en=1, trig_framing_en=1, trig_break_en=1)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, **triggers)
+    span = math.floor(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    sent, starts, described = [], [], []
+    by_place = {}               # (format, tick samples of the stop bit, first covered) -> pairs
+    unplaced = extra = 0
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    allowed = t3_stop_allowed(grid, earliest, period, span)
+    for parity in T3_SET_PARITIES:
+        name = "8" + "NEO"[parity] + "1"
+        if parity != PAR_NONE:
+            await Timer(int(3 * bit_ps), unit="ps")
+            await bench.apply(cfg_for(baud_inc=increment, parity=parity, **triggers))
+            earliest = bench.cycle_now() + gap
+        width = 10 + (parity != PAR_NONE)
+        targets = [(phase, count, first_index) for phase in phases for count in (OS - 1, OS)
+                   for first_index in range(count - 2)]
+        targets += [(None, count, first_index) for count in (OS - 1, OS)
+                    for first_index in range(count - 2)]
+        for phase, count, first_index in targets:
+            if phase is None and (name, count, first_index) in by_place:
+                continue
+            edge = earliest
+            horizon = T3_SCAN_CYCLES if phase is None else T3_SET_SCAN_TICKS * math.ceil(period)
+            while edge < earliest + horizon:
+                if phase is not None:
+                    edge = t3_cycle_at(grid, edge, phase)
+                start_ps = t3_time_for(bench, edge, rng.choice(T3_EDGE_NS))
+                edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, width)
+                samples = t3_bit_samples(grid, sync_edges, width - 1)
+                if t3_stop_fits(samples, count, first_index, span, sync_edges[width]):
+                    break
+                edge += 1
+            else:
+                if phase is not None:
+                    unplaced += 1
+                continue
+            data = rng.getrandbits(8)
+            while t3_bits(data, t3_tail(data, parity))[width - 2]:
+                data = rng.getrandbits(8)
+            behind = rng.getrandbits(8)
+            behind_times, behind_sync = t3_edges(bench, edge_times[width], bit_ps, width)
+            pulse = (samples[first_index], span + 1)
+            levels = list(zip(edge_times, t3_bits(data, t3_tail(data, parity))))
+            levels += list(zip(behind_times, t3_bits(behind, t3_tail(behind, parity))))
+            await t3_drive(bench, levels, [pulse])
+            key = (name, count, first_index)
+            by_place[key] = by_place.get(key, 0) + 1
+            extra += phase is None
+            sent += [data, behind]
+            starts += [sync_edges[0], behind_sync[0]]
+            described += [(name, count, first_index, t3_place(grid, sync_edges[0]), pulse),
+                          (name, "behind", behind_sync[0])]
+            earliest = behind_sync[width] + gap
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    wrong = [index for index, got in enumerate(received)
+             if [(f.data, f.parity_err, f.framing_err, f.brk, f.trigger) for f in got] !=
+             [(sent[index], 0, 0, 0, 0)]]
+    wrong_by = {}
+    for index in wrong:
+        first = described[index - index % 2]
+        key = (first[0], first[1], first[2], "first" if index % 2 == 0 else "behind")
+        wrong_by[key] = wrong_by.get(key, 0) + 1
+    leading = [index for index in wrong if index - 1 not in wrong]
+    label = f"T3 stop-bit pulse, next frame behind, {OS}x, P {period:.3f}"
+    dut._log.info("%s: pulses of %d clock samples (floor(2P) + 1) on three tick samples of a "
+                  "last stop bit after a 0 bit, start edges at tick phases %s of 0..%d: %d pairs "
+                  "(%d frames), %d of them at another tick phase for a stop bit no phase of "
+                  "the sweep reached, %d (tick phase, stop tick samples, first covered) not "
+                  "placed; the tick pattern allows (stop tick samples, first covered) %s; pairs "
+                  "by (format, tick samples of the stop bit, first covered): %s; %d records, %d "
+                  "frames not as sent (%d of them right after one), by (format, stop tick "
+                  "samples, first covered, frame of the pair): %s", label, span + 1,
+                  t3_list(phases), math.ceil(period) - 1, len(sent) // 2, len(sent), extra,
+                  unplaced, sorted(allowed), dict(sorted(by_place.items())), len(bench.frames),
+                  len(wrong), len(wrong) - len(leading), dict(sorted(wrong_by.items())))
+    for index in leading[:6]:
+        near = [(cycle, f"{frame.data:#04x}", frame.ts) for cycle, frame in bench.frames
+                if starts[index] <= cycle < (starts + [math.inf] * 2)[index + 2]]
+        dut._log.warning("%s: frame %d %s, sync_i start edge in cycle %d, sent %#04x; records "
+                         "(valid from cycle, data, ts) up to the next frame's end: %s; the "
+                         "pair's first frame: %s", label, index, described[index], starts[index],
+                         sent[index], near, described[index - index % 2])
+    missing = [(name, count, first) for name in ("8N1", "8E1", "8O1")
+               for count, first in sorted(allowed) if (name, count, first) not in by_place]
+    assert not missing, f"{label}: never placed: {missing}"
+    assert {count for count, _ in allowed} == {OS - 1, OS}, \
+        f"{label}: stop bits of {sorted({count for count, _ in allowed})} tick samples only"
+    assert len(bench.frames) == len(sent), \
+        f"{label}: {len(bench.frames)} records for {len(sent)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {leading[:6]}"
+    bench.check(label)
+    sets = {}
+    for cycle in bench.model_set_cycles:
+        first = described[2 * (bisect.bisect_right(starts, cycle) - 1 >> 1)]
+        sets[first[:3]] = sets.get(first[:3], 0) + 1
+    dut._log.info("%s: %d frames as sent and as the model; %d frame completions set the filter "
+                  "(the model's set cycles), by (format, stop tick samples, first covered): %s",
+                  label, len(sent), len(bench.model_set_cycles), dict(sorted(sets.items())))
+
+
+@only("t3_stop_set_os8", timeout_time=200, timeout_unit="ms")
+async def t3_stop_set_sweep_3p3_os8(dut):
+    """cp_rx_stop_set: T3 at 8x, tick period 3.3 clocks: a low pulse on every
+    three consecutive tick samples of a last stop bit of seven and of eight
+    after a 0 bit that the tick pattern allows, the next frame right behind,
+    at tick phases 0..3 (t3_stop_set_sweep)."""
+    await t3_stop_set_sweep(dut, 3.3, range(4), "channel-rx-t3-stop-set-3p3-os8")
+
+
+@only("t3_stop_set_os8", timeout_time=200, timeout_unit="ms")
+async def t3_stop_set_sweep_8p02_os8(dut):
+    """cp_rx_stop_set: T3 at 8x, tick period 8.020 clocks: as at 3.3, at
+    tick phases 0..8."""
+    await t3_stop_set_sweep(dut, 8.02, range(9), "channel-rx-t3-stop-set-8p02-os8")
+
+
+@only("t3_stop_set_os8", timeout_time=200, timeout_unit="ms")
+async def t3_stop_set_sweep_9p44_os8(dut):
+    """cp_rx_stop_set: T3 at 8x, tick period 9.44 clocks: as at 3.3, at tick
+    phases 0..9."""
+    await t3_stop_set_sweep(dut, 9.44, range(10), "channel-rx-t3-stop-set-9p44-os8")
+
+
+@only("t3_stop_set_os8", timeout_time=400, timeout_unit="ms")
+async def t3_stop_set_sweep_115200_os8(dut):
+    """cp_rx_stop_set: T3 at 8x, 115,200 baud (P = 54.254): as at 3.3, at
+    the tick phases T3_SET_115200_PHASES."""
+    await t3_stop_set_sweep(dut, "115200", T3_SET_115200_PHASES,
+                            "channel-rx-t3-stop-set-115200-os8")
 
 
 # ------------------------------------- 8x samples settled by the next clock

@@ -1,8 +1,10 @@
 """Unit test of ot_uart_rx against the receiver model (spec 4.3 to 4.5): tick_i,
 line_i, sync_i, ts_i, ts_clear_i, cfg_i, hit_i, capture_i, adopt_i and
-frame_ready_i driven per cycle, every output (idle_o and inflight_o
-included) compared with the model in every cycle. Each test's docstring
-names its cover points.
+frame_ready_i driven per cycle, every output (idle_o, inflight_o and
+filt_set_o included) compared with the model in every cycle. line_i is the
+glitch filter's output for sync_i with filt_set_o fed back to its set input,
+as the channel wires them (the model runs both). Each test's docstring names
+its cover points.
 """
 BUILD = {
     "toplevel": "ot_uart_rx",
@@ -53,7 +55,9 @@ def parity_bit(data, parity):
 class Stimulus:
     """Builds sync_i bit by bit in units of ticks; each level change lands at a
     random cycle after the previous tick, so every bit holds an exact number
-    of tick samples. line_i is the glitch filter's answer to sync_i."""
+    of tick samples. line_i is the glitch filter's answer to sync_i with the
+    receiver's sets (filt_set_o, spec 4.2 "Set") fed back, as in the
+    channel: the model runs the filter and the receiver together."""
 
     def __init__(self, rng, tick_gap_max=1):
         self.rng = rng
@@ -187,11 +191,10 @@ class Stimulus:
         handshake in cycles where a frame is offered."""
         clears = sorted(set(clears) | set(ts_clear_window(arms)))
         end = self._tick(self.position) + 4 * OS + 10
-        line = glitch_filter_run(self.ticks, self.sync)
         hits = [rng_hit.getrandbits(1) for _ in range(end + 1)]
         for _ in range(20):
             model = UartRxModel(OS)
-            frames = model.run(self.ticks, line, self.sync, self.cfg_schedule, end,
+            frames = model.run(self.ticks, None, self.sync, self.cfg_schedule, end,
                                ts_of=ts_of, hit_at=lambda c: hits[c], ts_clear_cycles=clears,
                                adopt_cycles=self.adopts, capture_at=self.capture)
             if model.engine.state_at(end - 1) == HUNT:
@@ -207,17 +210,26 @@ class Stimulus:
         for cycle, _ in self.cfg_schedule[1:]:
             assert model.engine.state_at(cycle) == HUNT, \
                 f"stimulus changes cfg_i in cycle {cycle}, outside HUNT"
-        return Expected(self, model, frames, line, hits, end, rng_hit, clears, force_ready)
+        # Spec 4.2 "Set": at OVERSAMPLE 16 the receiver never sets the filter.
+        assert OS == 8 or not model.set_cycles, f"16x set cycles {model.set_cycles}"
+        return Expected(self, model, frames, model.line_transitions, hits, end, rng_hit, clears,
+                        force_ready)
 
 
 class Expected:
-    """Per-cycle inputs and model outputs of one stimulus."""
+    """Per-cycle inputs and model outputs of one stimulus; ``line`` the
+    filtered line (with the receiver's sets) and ``set_cycles`` the cycles
+    with filt_set_o high."""
 
     def __init__(self, stim, model, frames, line, hits, end, rng, clears=(), force_ready=None):
         self.end = end
         self.frames = frames
         self.dropped = model.dropped
         self.false_starts = model.false_starts
+        self.set_cycles = list(model.set_cycles)
+        sets = set(self.set_cycles)
+        self.filt_set = [int(c in sets) for c in range(end)]
+        self.placements = {}        # spec_placement's results by start edge
         clear_set = set(clears)
         self.clear = [int(c in clear_set) for c in range(end)]
         tick_set = set(stim.ticks)
@@ -312,8 +324,9 @@ def check_reset_outputs(dut, label):
 
 async def drive(dut, exp, label, stop_at=None, seen=None):
     """Drive each cycle's inputs right after its rising edge, then compare every
-    output with the model once the cycle has settled. ``seen``: a dict that
-    collects the cycles with strobe_o, framing_o, brk_o and done_o high."""
+    output (filt_set_o included) with the model once the cycle has settled.
+    ``seen``: a dict that collects the cycles with strobe_o, framing_o, brk_o
+    and done_o high."""
     end = exp.end if stop_at is None else stop_at
     prev = {}
     counts = {"frames": 0}
@@ -338,6 +351,9 @@ async def drive(dut, exp, label, stop_at=None, seen=None):
             put("cfg_i", exp.cfg_at[cycle])
         await ReadOnly()
         where = f"{label}: cycle {cycle}"
+        filt_set = read_int(dut.filt_set_o)
+        assert filt_set == exp.filt_set[cycle], \
+            f"{where}: filt_set_o {filt_set}, model {exp.filt_set[cycle]}"
         idle = read_int(dut.idle_o)
         assert idle == exp.idle[cycle], f"{where}: idle_o {idle}, model {exp.idle[cycle]}"
         inflight = read_int(dut.inflight_o)
@@ -1375,9 +1391,11 @@ def check_stop_decisions(exp, stim, label, seen):
     placed frame's stop strobe (with framing_o and brk_o) one cycle after its
     first stop sample tick at 8x, at that tick at 16x; its completion
     (done_o) there, or likewise at the second stop sample tick, one bit
-    later; the state entered from the decision cycle. The model's frames
-    and the cycles drive saw (``seen``) must show these. Returns the number
-    of frames placed."""
+    later; the state entered from the decision cycle (HUNT with the last
+    stop sample 1, LINE_WAIT with it 0, BREAK_WAIT after a break), and a
+    set of the filter there exactly when the last stop sample is 1 on a
+    low filtered line, at 8x only. The model's frames and the cycles drive
+    saw (``seen``) must show these. Returns the number of frames placed."""
     assert len(exp.frames) == len(stim.plans), f"{label}: frames not as sent"
     placed = 0
     for index, (frame, plan, (_, kind)) in enumerate(zip(exp.frames, stim.plans, stim.intended)):
@@ -1395,11 +1413,15 @@ def check_stop_decisions(exp, stim, label, seen):
         assert (frame.strobe_cycle, frame.done_cycle) == (strobe, done), \
             f"{where}: model strobe/done {frame.strobe_cycle}/{frame.done_cycle}, " \
             f"grid {strobe}/{done}"
-        want = BREAK_WAIT if kind == "break" else HUNT if last_stop and exp.line[done] else \
-            LINE_WAIT
+        want = BREAK_WAIT if kind == "break" else HUNT if last_stop else LINE_WAIT
         states = (exp.state_at(done), exp.state_at(done + 1))
         assert states == (STOP1 if done == strobe else STOP2, want), \
             f"{where}: model states {states} around the decision cycle {done}"
+        # At 16x the stop sample is the filtered line itself.
+        assert OS == 8 or want != HUNT or exp.line[done], f"{where}: 16x stop 1 on a low line"
+        want_set = OS == 8 and want == HUNT and not exp.line[done]
+        assert exp.filt_set[done] == want_set, \
+            f"{where}: model filt_set_o {exp.filt_set[done]} in the decision cycle {done}"
         assert strobe in seen.get("strobe", ()) and done in seen.get("done", ()), \
             f"{where}: no strobe_o in cycle {strobe} or no done_o in cycle {done}"
         flags = (strobe in seen.get("framing", ()), strobe in seen.get("brk", ()))
@@ -1410,14 +1432,16 @@ def check_stop_decisions(exp, stim, label, seen):
 
 
 async def run_stop_case(dut, stim, label, seed):
-    """Model run, the frames against the bytes sent, every output against
-    the model in every cycle; returns (expectation, cycles drive saw)."""
+    """Model run, every output against the model in every cycle, then the
+    frames against the bytes sent (so that frames not as sent are the
+    design's as well as the model's); returns (expectation, cycles drive
+    saw)."""
     exp = stim.build(random.Random(f"{seed}-handshake"))
-    check_intended(dut, exp, stim, label)
     seen = {}
     taken = await drive(dut, exp, label, seen=seen)
     assert taken == len(exp.taken), f"{label}: {taken} frames taken, model {len(exp.taken)}"
     await release(dut)
+    check_intended(dut, exp, stim, label)
     return exp, seen
 
 
@@ -1886,36 +1910,48 @@ def lock_kept(stim, rise, fall):
     return len(inside) < 3 or (rise == inside[0] and inside[2] == fall - 1)
 
 
-def spec_placement(stim, exp, ts_edge):
-    """Spec 4.3's placement table at 8x for the 8N1 frame whose start edge
-    (the edge register's) falls in cycle ``ts_edge``, from the inputs
-    driven and the stop sample ticks of the model's frames: H the first
-    cycle from there with line_i low in HUNT (its HUNT->START cycle), E the
-    last tick before H, A the first low tick sample at or after the start
-    edge, B the one at or after the next edge (the first fall of sync_i
-    after the start edge with line_i high) if on E or before, else A; S a
-    frame's stop sample tick. Y and Z: B and B for A before S (in DATA or
-    STOP1) with sync_i high on S or the tick after it; min(B, A + 2) and A
-    for A before S otherwise, on S or on the tick after it; A and A for A
-    later; A and B at most seven ticks before E (the 3-bit ages). Returns
-    (max(Y, min(E - 4, Z + 2)), the tick index the samples are placed for;
-    est, its distance from E)."""
+def spec_placement(stim, exp, ts_edge, with_shift=False):
+    """Spec 4.3's placement table at 8x for the frame whose start edge (the
+    edge register's) falls in cycle ``ts_edge``, from the inputs driven and
+    the stop sample ticks of the model's frames: H the first cycle from
+    there with line_i low in HUNT (its HUNT->START cycle), E the last tick
+    before H, A the first tick at or after the start edge, whatever it
+    samples, B the one at or after the next edge (the first fall of sync_i
+    after the start edge with line_i high) if on E or before, else A; S the
+    stop reference tick of the frame before (its last stop sample tick less
+    its shift, the ticks by which its own samples lie after its Z). Y and
+    Z: B and B for A before S (in DATA, PARITY or a stop bit) with sync_i
+    high on S or the tick after it; min(B, A + 2) and A for A before S
+    otherwise, on S or on the tick after it; A and A for A later; A and B
+    at most seven ticks before E (the 3-bit ages). Returns (max(Y, min(E -
+    4, Z + 2)), the tick index the samples are placed for; est, its
+    distance from E). ``with_shift``: the shift (the placed tick less the
+    bound) as a third value."""
+    if ts_edge not in exp.placements:
+        exp.placements[ts_edge] = _spec_placement(stim, exp, ts_edge)
+    return exp.placements[ts_edge] if with_shift else exp.placements[ts_edge][:2]
+
+
+def _spec_placement(stim, exp, ts_edge):
     ticks = stim.ticks
     start = next(c for c in range(ts_edge, exp.end)
                  if not exp.line[c] and exp.state_at(c) == HUNT)
     last = bisect_left(ticks, start) - 1
 
-    def first_low(cycle):
-        index = bisect_left(ticks, cycle)
-        while exp.sync[ticks[index]]:
-            index += 1
-        return index
+    def first_tick(cycle):
+        return bisect_left(ticks, cycle)
 
-    first_a = first_low(ts_edge)
+    first_a = first_tick(ts_edge)
     falls = [c for c in range(ts_edge + 1, start)
              if not exp.sync[c] and exp.sync[c - 1] and exp.line[c]]
-    first_b = first_low(falls[0]) if falls and first_low(falls[0]) <= last else first_a
-    stops = [bisect_left(ticks, f.stop_tick_cycle) for f in exp.frames]
+    first_b = first_tick(falls[0]) if falls and first_tick(falls[0]) <= last else first_a
+    stops = []
+    before = [f for f in exp.frames if f.start_cycle < start]
+    if before:
+        # the frame before: its last stop sample tick less its shift
+        frame = max(before, key=lambda f: f.start_cycle)
+        _, _, shift = spec_placement(stim, exp, frame.edge_cycle, with_shift=True)
+        stops.append(bisect_left(ticks, frame.stop_tick_cycle) + OS * frame.cfg.two_stop - shift)
     if first_a in stops or first_a - 1 in stops:
         follow, bound = min(first_b, first_a + 2), first_a
     elif exp.state_at(ticks[first_a]) in (DATA, PARITY, STOP1, STOP2):
@@ -1926,23 +1962,25 @@ def spec_placement(stim, exp, ts_edge):
         follow, bound = first_a, first_a
     follow, bound = max(follow, last - 7), max(bound, last - 7)
     placed = max(follow, min(last - 4, bound + 2))
-    return placed, last - placed
+    return placed, last - placed, placed - bound
 
 
 def check_placements(exp, stim, label, cases):
     """At 8x, each frame of ``cases`` [(frame index, its timestamp's edge,
-    its first low tick sample, offsets allowed, est values allowed or
-    None)] has its first stop sample tick where spec_placement puts it, at
-    an offset from its first low tick sample and an est among those
-    allowed. Returns [(offset, est)]."""
+    its reference tick (its first low tick sample, or its start edge's
+    first tick), offsets allowed, est values allowed or None)] has its
+    first stop sample tick where spec_placement puts it, at an offset from
+    its reference tick and an est among those allowed. Returns [(offset,
+    est)]."""
     out = []
     for index, ts_edge, first_low, offsets, ests in cases:
         placed, est = spec_placement(stim, exp, ts_edge)
         frame = exp.frames[index]
         where = f"{label}: frame {index}"
         assert placed - first_low in offsets and (ests is None or est in ests), \
-            f"{where}: placed {placed - first_low} ticks from its first low sample, est {est}"
-        stop_tick = stim.ticks[placed + OS * 9 + OS // 2 + 2]
+            f"{where}: placed {placed - first_low} ticks from its reference tick, est {est}"
+        stop_position = 1 + frame.cfg.data_bits + (frame.cfg.parity != PAR_NONE)
+        stop_tick = stim.ticks[placed + OS * stop_position + OS // 2 + 2]
         assert frame.stop_tick_cycle == stop_tick, \
             f"{where}: model stop tick {frame.stop_tick_cycle}, spec {stop_tick}"
         out.append((placed - first_low, est))
@@ -2000,14 +2038,16 @@ async def run_next_edge_case(dut, stim, label, seed):
     return exp
 
 
-async def run_next_edge_grids(dut, rng, add_frames, name, seed, placed_what, log_bytes=False):
-    """Per tick grid of STOP_GRIDS: a stimulus from grid_stimulus with the
-    frames ``add_frames(stim, period, grid)`` adds, which returns their
-    check_placements cases; run_next_edge_case on it as "``name``, grid"
-    with the seed "``seed``-grid"; at 8x check_placements on those cases,
-    logged as the placements of ``placed_what``; with ``log_bytes`` the
-    bytes of the model's frames logged."""
-    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+async def run_next_edge_grids(dut, rng, add_frames, name, seed, placed_what, log_bytes=False,
+                              after_run=None, grids=None):
+    """Per tick grid of ``grids`` (else STOP_GRIDS): a stimulus from
+    grid_stimulus with the frames ``add_frames(stim, period, grid)`` adds,
+    which returns their check_placements cases; run_next_edge_case on it as
+    "``name``, grid" with the seed "``seed``-grid"; at 8x check_placements
+    on those cases, logged as the placements of ``placed_what``; with
+    ``log_bytes`` the bytes of the model's frames logged; ``after_run(exp,
+    stim, label)``, if given, checks more."""
+    for grid, acc_w, baud_inc in grids or STOP_GRIDS[OS]:
         period = (1 << acc_w) / baud_inc
         stim = grid_stimulus(rng, acc_w, baud_inc)
         cases = add_frames(stim, period, grid)
@@ -2018,6 +2058,8 @@ async def run_next_edge_grids(dut, rng, add_frames, name, seed, placed_what, log
             dut._log.info("%s: %s placed (offset, est) %s", label, placed_what, placed)
         if log_bytes:
             dut._log.info("%s: %s", label, [hex(f.data) for f in exp.frames])
+        if after_run is not None:
+            after_run(exp, stim, label)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
@@ -2261,3 +2303,813 @@ async def start_pulse_delays_flip_five_ticks(dut):
                               "flip-five-late", "frames")
     if OS == 8:
         dut._log.info("cover: cp_rx_next_edge (est 5)")
+
+
+# ------------------------------------------------ stop sets at 8x (spec 4.3)
+# Builders shared by the stop-set, first-tick and vote cases below: frames
+# of given levels with an exact number of tick samples per bit and pulses
+# placed against the ticks, and spec 4.4's edge register from the inputs
+# driven.
+
+
+def frame_bits(cfg, data):
+    """The levels of one frame under ``cfg``, the start bit first."""
+    bits = [0] + [(data >> k) & 1 for k in range(cfg.data_bits)]
+    if cfg.parity != PAR_NONE:
+        bits.append(parity_bit(data, cfg.parity))
+    return bits + [1] * (1 + cfg.two_stop)
+
+
+def change_cycle(stim, latest=None, late=False):
+    """A random cycle for a change of sync_i ahead of the next tick sample:
+    after the last covered tick (with ``late`` a clock later, so that the
+    clock after that tick keeps the old level) and after the last change;
+    at the next tick at the latest, or at ``latest``."""
+    low = stim._tick(stim.position - 1) + 1 + int(late)
+    if stim.sync:
+        low = max(low, stim.sync[-1][0] + 1)
+    high = stim._tick(stim.position) if latest is None else latest
+    assert low <= high, f"no cycle for a change in {low}..{high}"
+    return stim.rng.randint(low, high)
+
+
+def tick_frame(stim, bits, lengths, pulses=None, start_at=None, late=()):
+    """One frame of the levels ``bits`` (the start bit first) on a high line,
+    bit k holding ``lengths[k]`` tick samples. ``pulses`` {bit position:
+    (first, count, span)}: the other level on the bit's tick samples first
+    .. first + count - 1; span "ticks": from the clock of the first through
+    the clock of the last (under 2P where those ticks lie under 2P apart;
+    on the bit's first tick sample after a bit of the other level, the
+    bit's own level comes on a clock before it); span "to_next": from a
+    clock after the tick before the first through the clock before the
+    tick after the last, under 2P. ``start_at``: the cycle in which sync_i
+    falls for the start bit; ``late``: bit positions whose change comes two
+    clocks or more after the tick before it. Returns the start edge's
+    cycle."""
+    assert stim.level == 1 and len(bits) == len(lengths)
+    pulses = pulses or {}
+    period = stim.acc.modulus / stim.acc.inc
+    edge = None
+    for position, (bit, length) in enumerate(zip(bits, lengths)):
+        first, count, span = pulses.get(position, (length, 0, None))
+        if bit != stim.level:
+            if position == 0 and start_at is not None:
+                at = start_at
+                assert stim._tick(stim.position - 1) < at <= stim._tick(stim.position)
+                assert not stim.sync or at > stim.sync[-1][0]
+            elif first == 0 and span == "ticks":
+                at = change_cycle(stim, stim._tick(stim.position) - 1, position in late)
+            else:
+                at = change_cycle(stim, late=position in late)
+            stim.sync.append((at, bit))
+            stim.level = bit
+            if position == 0:
+                edge = at
+        stim.hold(bit, first)
+        if count:
+            last = stim._tick(stim.position + count - 1)
+            if span == "ticks":
+                rise, fall = stim._tick(stim.position), last + 1
+            else:
+                fall = stim._tick(stim.position + count)
+                # fall - 1 - rise < 2P
+                earliest = max(stim._tick(stim.position - 1) + 1, stim.sync[-1][0] + 1,
+                               int(fall - 1 - 2 * period) + 1)
+                rise = stim.rng.randint(earliest, stim._tick(stim.position))
+            assert rise > stim.sync[-1][0] and fall - 1 - rise < 2 * period
+            stim.sync += [(rise, 1 - bit), (fall, bit)]
+            stim.hold(bit, count)
+            stim.hold(bit, length - first - count)
+    stim._tick(stim.position)
+    return edge
+
+
+def spec_edge_loads(exp):
+    """Spec 4.4 from the inputs driven and the model's set cycles: the cycles
+    in which the edge register loads, on a falling edge of sync_i while
+    edge_lock is 0 or in a set cycle. A load sets edge_lock; a high run the
+    filter passes (three tick samples and one clock more, before the first
+    or after the third) or a set clears it."""
+    loads = []
+    lock, high, early, prev = 0, 3, 1, 1
+    for cycle in range(exp.end):
+        sync, tick, set_now = exp.sync[cycle], exp.tick[cycle], exp.filt_set[cycle]
+        load = prev and not sync and (not lock or set_now)
+        passed = sync and (high == 3 or (tick and high == 2 and early))
+        lock = 1 if load else 0 if passed or set_now else lock
+        if tick and sync and not high:
+            early = prev
+        high = 0 if not sync else min(high + 1, 3) if tick else high
+        if load:
+            loads.append(cycle)
+        prev = sync
+    return loads
+
+
+def check_lock_timestamps(exp, label, cases):
+    """Spec 4.4: each frame of ``cases`` [(frame index, its own start edge's
+    cycle)] carries the edge register's last load before its HUNT->START
+    cycle (spec_edge_loads). Returns [whether that load is its own edge]."""
+    loads = spec_edge_loads(exp)
+    own = []
+    for index, edge in cases:
+        frame = exp.frames[index]
+        want = max(c for c in loads if c < frame.start_cycle)
+        assert frame.edge_cycle == want and frame.ts == ts_of(want), \
+            f"{label}: frame {index} edge {frame.edge_cycle} ts {frame.ts:#x}, spec 4.4 {want}"
+        own.append(want == edge)
+    return own
+
+
+def zero_before_stop(rng, cfg):
+    """Random nonzero data whose bit before the stop bit is 0: data bit 7
+    without parity, the parity bit with it."""
+    while True:
+        data = rng.getrandbits(cfg.data_bits)
+        if data and frame_bits(cfg, data)[-2] == 0:
+            return data
+
+
+def stop_set_pair(stim, period, stop_len, position, own=None, edge_early=False, data=None,
+                  data_behind=None, tick_after_s=False):
+    """Frame A under stim.cfg (one stop bit), its bit before the stop bit 0,
+    its stop bit ``stop_len`` tick samples with a low pulse on its tick
+    samples ``position`` .. ``position`` + 2 from the clock of the first
+    through the clock of the third, and right behind it frame B: its start
+    edge on the first clock after A's last tick sample with
+    ``edge_early``, else on a random clock up to B's first tick sample; with
+    ``own`` (a bit position) a pulse of the other level on three tick
+    samples of that bit of B, a random choice of those from samples 1..3
+    to OS-4..OS-2 that lie under 2P. Idle ticks go first until A's pulse
+    lies under 2P and such a choice exists, there is a clock of the stop
+    bit's level before a pulse on its first tick sample and after one on
+    its last, and, with ``tick_after_s``, the cycle after A's stop sample
+    tick is a tick (and A's HUNT->START cycle none).
+    Returns (A's index, B's index, B's start edge, A's stop sample tick
+    index)."""
+    cfg = stim.cfg
+    assert not cfg.two_stop and not (edge_early and position + 3 == stop_len)
+    data = zero_before_stop(stim.rng, cfg) if data is None else data
+    data_behind = stim.rng.getrandbits(cfg.data_bits) if data_behind is None else data_behind
+    bits, bits_behind = frame_bits(cfg, data), frame_bits(cfg, data_behind)
+    stop = len(bits) - 1
+    assert bits[stop - 1] == 0
+    for _ in range(8 * OS):
+        first_low = stim.position
+        last = first_low + OS * stop + position + 2
+        behind = first_low + OS * stop + stop_len
+        sample = sample_tick_index(stim, first_low, stop)
+        fits = span_under_two_periods(stim, last, period)
+        if position == 0:
+            fits = fits and stim._tick(last - 2) - stim._tick(last - 3) >= 2
+        if position + 3 == stop_len:
+            fits = fits and stim._tick(behind) - stim._tick(last) >= 2
+        if own is not None:
+            firsts = [first for first in range(1, OS - 3) if span_under_two_periods(
+                stim, behind + OS * own + first + 2, period)]
+            fits = fits and bool(firsts)
+        if tick_after_s:
+            # and no tick in A's HUNT->START cycle, which would move its
+            # samples a tick later (sample_tick_index)
+            fits = fits and stim._tick(sample + 1) == stim._tick(sample) + 1 and \
+                stim._tick(first_low + 3) != stim._tick(first_low + 2) + 1
+        if fits:
+            break
+        stim.idle(1)
+    else:
+        raise AssertionError(f"no tick grid phase fits the stop pulse at {position}")
+    edge = tick_frame(stim, bits, [OS] * stop + [stop_len], {stop: (position, 3, "ticks")})
+    start_at = stim._tick(stim.position - 1) + 1 if edge_early else None
+    edge_behind = tick_frame(stim, bits_behind, [OS] * len(bits_behind),
+                                None if own is None else
+                                {own: (stim.rng.choice(firsts), 3, "ticks")}, start_at)
+    stim.intended += [(data, "ok"), (data_behind, "ok")]
+    # The frame behind: its timestamp from check_lock_timestamps.
+    stim.start_edges += [edge, None]
+    stim.plans += [stim._plan(first_low, 1), None]
+    return len(stim.intended) - 2, len(stim.intended) - 1, edge_behind, sample
+
+
+def check_stop_sets(exp, stim, label, pairs):
+    """For each pair of stop_set_pair [(A's index, B's index, B's start edge,
+    A's stop sample tick index)]: A's stop decision cycle is a set cycle
+    exactly at 8x where the glitch filter without sets (spec 4.2, from
+    sync_i and the ticks alone: A follows an idle line, so no earlier set
+    reaches its bits) is low there; B carries the timestamp spec 4.4 gives.
+    Returns per pair (set, B on its own edge, B's edge in the set cycle)."""
+    unset = Levels(glitch_filter_run(stim.ticks, stim.sync))
+    own = check_lock_timestamps(exp, label, [(behind, edge) for _, behind, edge, _ in pairs])
+    out = []
+    for (index, _, edge, sample), own_edge in zip(pairs, own):
+        decision = stim.ticks[sample] + SETTLE
+        want = OS == 8 and not unset.at(decision)
+        assert exp.filt_set[decision] == want, \
+            f"{label}: frame {index}: model filt_set_o {exp.filt_set[decision]} in its stop " \
+            f"decision cycle {decision}, the filter without sets {unset.at(decision)}"
+        out.append((want, own_edge, want and edge == decision))
+    return out
+
+
+# Stop-set sweeps: formats whose bit before the stop bit is 0 (data bit 7
+# without parity, the parity bit with it), stop bits of OS-1 and OS tick
+# samples (seven and eight at 8x).
+STOP_SET_FORMATS = (PAR_NONE, PAR_EVEN, PAR_ODD)
+# The first pair at each tick period: 0x5A, its stop bit of OS-1 tick samples
+# with the pulse on the third to fifth, and 0xA5 right behind it.
+STOP_SET_FIRST = (0x5A, 0xA5, 2)
+
+
+def stop_set_positions(stop_len, long_bits):
+    """Pulse positions in a stop bit of ``stop_len`` tick samples: every one
+    at 8x; at 16x the first four and the last two, at the long tick period
+    of STOP_GRIDS (``long_bits``) 2 and OS-4."""
+    if OS == 8:
+        return range(stop_len - 2)
+    if long_bits:
+        return (2, OS - 4)
+    return (0, 1, 2, 3, stop_len - 4, stop_len - 3)
+
+
+def stop_set_stimulus(rng, acc_w, baud_inc, long_bits):
+    """A stop_set_pair for every format of STOP_SET_FORMATS (8N1 only with
+    ``long_bits``), stop bit of OS-1 and OS tick samples and pulse position
+    of stop_set_positions; B without and with a pulse of its own (in a
+    random bit), with ``long_bits`` with one behind every odd position,
+    and, for the shorter stop bit, without one, with its start edge on the
+    first clock after that bit; STOP_SET_FIRST first; two bit times of
+    idle line after each pair. Returns (stimulus, pairs, [(stop bit
+    length, pulse position)] per pair)."""
+    period = (1 << acc_w) / baud_inc
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.idle(2 * OS)
+    pairs, shapes = [], []
+    for parity in (PAR_NONE,) if long_bits else STOP_SET_FORMATS:
+        stim.set_cfg(data_bits=8, parity=parity, two_stop=0)
+        for stop_len in (OS - 1, OS):
+            for position in stop_set_positions(stop_len, long_bits):
+                for with_own in (position % 2 == 1,) if long_bits else (False, True):
+                    own = rng.randrange(len(frame_bits(stim.cfg, 0))) if with_own else None
+                    early = stop_len == OS - 1 and own is None and position + 3 < stop_len
+                    data, behind = (None, None)
+                    if (parity, stop_len, position, with_own) == (
+                            PAR_NONE, OS - 1, STOP_SET_FIRST[2], False):
+                        data, behind = STOP_SET_FIRST[:2]
+                    pairs.append(stop_set_pair(stim, period, stop_len, position, own, early,
+                                               data, behind))
+                    shapes.append((stop_len, position))
+                    stim.idle(2 * OS)
+    return stim, pairs, shapes
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def stop_set_after_zero_bit(dut):
+    """cp_rx_stop_set, spec 4.2 "Set", 4.3 STOP1 and 4.4, target 3: frames
+    whose bit before the stop bit is 0 (8N1 with data bit 7 0; 8E1 and 8O1
+    with the parity bit 0), their stop bit of OS-1 or OS tick samples
+    (seven or eight at 8x) holding a low pulse under two ticks on three
+    consecutive tick samples at each position, from the clock of the first
+    through the clock of the third, and a random frame right behind each,
+    without and with a pulse of the other level on three tick samples of a
+    random bit of its own (first 0x5A with the pulse on the third to fifth
+    of seven tick samples, and 0xA5). At 8x a pulse on the stop bit's
+    tick samples 2 to 4 leaves the filter short of the stop bit's high
+    level while the vote reads it high: the completion sets the filter and
+    clears the edge lock (filt_set_o), the receiver hunts on a high line,
+    and the frame behind is received as sent, on its own start edge, also
+    where that edge falls in the set cycle itself. At 8x where the filter
+    has passed the high level, and at 16x, nothing is set; 16x runs the same
+    stimulus on its first four and last two positions (the long tick period
+    on positions 2 and OS-4 only). Every frame as sent, with the timestamp
+    spec 4.4 gives; at both tick periods of STOP_GRIDS (at the long one 8N1
+    only, every other frame behind with a pulse), against the model in
+    every cycle, the stop decisions and the sets from the tick grid and the
+    filter without sets."""
+    rng = random.Random("uart-rx-stop-set-after-zero-bit")
+    await start(dut)
+    total = {"pairs": 0, "sets": 0, "own edge": 0, "edge in the set cycle": 0}
+    for grid, acc_w, baud_inc in STOP_GRIDS[OS]:
+        stim, pairs, shapes = stop_set_stimulus(rng, acc_w, baud_inc,
+                                                not grid.startswith("P 3.3"))
+        label = f"stop set after a 0 bit, {grid}"
+        exp, seen = await run_stop_case(dut, stim, label, f"stop-set-{grid}")
+        check_stop_decisions(exp, stim, label, seen)
+        assert not any(f.parity_err or f.framing_err or f.brk for f in exp.frames), label
+        results = check_stop_sets(exp, stim, label, pairs)
+        set_shapes = sorted({shape for shape, (was_set, _, _) in zip(shapes, results) if was_set})
+        if OS == 8:
+            # The case meant: the pulse on tick samples 2 to 4 after a 0 bit.
+            assert {(OS - 1, 2), (OS, 2)} <= set(set_shapes), f"{label}: sets at {set_shapes}"
+            assert any(in_set for _, _, in_set in results), f"{label}: no edge in a set cycle"
+        dut._log.info("%s: %d pairs, sets at (stop bit tick samples, pulse position) %s, %d "
+                      "frames behind on their own edge, %d edges in the set cycle", label,
+                      len(pairs), set_shapes, sum(own for _, own, _ in results),
+                      sum(in_set for _, _, in_set in results))
+        total["pairs"] += len(pairs)
+        total["sets"] += sum(was_set for was_set, _, _ in results)
+        total["own edge"] += sum(own for _, own, _ in results)
+        total["edge in the set cycle"] += sum(in_set for _, _, in_set in results)
+    dut._log.info("stop set after a 0 bit: %s", total)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_stop_set (%d sets)", total["sets"])
+
+
+# A tick period under two clocks, for ticks on consecutive cycles: a tick in
+# the cycle after a stop sample tick, the 8x set cycle.
+FAST_GRID = ("P 1.7", 32, 2_526_451_351)
+# The shape of STOP_SET_FIRST (8N1, data bit 7 0, a stop bit of OS-1 tick samples with
+# a low pulse on its samples 2 to 4, the frame right behind), each with an
+# event at its stop decision cycle D (the set cycle at 8x): (case, the frame
+# behind with its start edge on the first clock after the stop bit, the bit
+# of it with a pulse of its own or None, adopt_i cycles after D, the
+# ts_clear_i cycle after D or None). A pulse in the start bit behind an edge
+# in D: the load in D sets the edge lock, so the pulse's falling end loads
+# nothing.
+STOP_SET_EVENTS = [
+    ("adopt in D and the cycle after", False, None, (0, 1), None),
+    ("clear in D", False, None, (), 0),
+    ("clear in D, the edge behind in it", True, None, (), 0),
+    ("clear after D, the edge behind in D", True, None, (), 1),
+    ("the edge behind in D, a pulse in its start bit", True, 0, (), None),
+]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def stop_set_with_tick_adopt_or_clear(dut):
+    """cp_rx_stop_set (events in the set cycle), spec 4.2 "Set", 4.3 STOP1,
+    2.3 and 4.4: the shape of STOP_SET_FIRST (8N1, data bit 7 0, the stop bit of
+    OS-1 tick samples with a low pulse under two ticks on its samples 2 to
+    4, the frame right behind), and the stop bit of OS samples and the pulse
+    on samples 1 to 3 with it. At a tick period of 1.7 clocks with a tick in
+    the cycle after the stop sample tick: at 8x the set cycle holds a tick,
+    which steps the filter from the set state. At P = 3.3 with an event at
+    the stop decision cycle D (STOP_SET_EVENTS): adopt_i in D and the cycle
+    after it holds nothing (the line is high there); ts_clear_i in D drops
+    the frame whole, and the frame behind too where its start edge falls in
+    D, which at 8x is the set cycle, whose falling edge loads the edge
+    register; ts_clear_i in the cycle after D keeps the completed frame
+    (taken at once) and drops the frame behind whose edge loaded in D; a
+    high pulse in the start bit of a frame whose edge loaded in D leaves
+    its timestamp at that edge (the load sets the edge lock).
+    Outcomes fixed by spec 4.4 from the edge loads (spec_edge_loads) and the
+    cases; every frame kept as sent, with its timestamp, against the model
+    in every cycle. The same stimuli at 16x (at 1.7 clocks without the tick
+    after the stop sample tick, which means nothing there), where nothing is
+    set."""
+    rng = random.Random("uart-rx-stop-set-events")
+    await start(dut)
+    grid, acc_w, baud_inc = FAST_GRID
+    period = (1 << acc_w) / baud_inc
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+    stim.idle(2 * OS)
+    pairs = []
+    for stop_len, position in ((OS - 1, 2), (OS, 2), (OS - 1, 1)):
+        pairs.append(stop_set_pair(stim, period, stop_len, position, tick_after_s=OS == 8))
+        stim.idle(2 * OS)
+    label = f"stop set with a tick, {grid}"
+    exp, seen = await run_stop_case(dut, stim, label, "stop-set-tick")
+    check_stop_decisions(exp, stim, label, seen)
+    results = check_stop_sets(exp, stim, label, pairs)
+    set_ticks = [c for c in exp.set_cycles if exp.tick[c]]
+    assert OS == 16 or set_ticks, f"{label}: no set cycle with a tick, sets {exp.set_cycles}"
+    dut._log.info("%s: sets %s, with a tick %s; frames behind on their own edge %s", label,
+                  exp.set_cycles, set_ticks, [own for _, own, _ in results])
+
+    grid, acc_w, baud_inc = STOP_GRIDS[OS][1]
+    label = f"stop set with an adoption or a clear, {grid}"
+    period = (1 << acc_w) / baud_inc
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+    stim.idle(2 * OS)
+    pairs = []
+    for _, early, own, _, _ in STOP_SET_EVENTS:
+        pairs.append(stop_set_pair(stim, period, OS - 1, 2, own, early))
+        stim.idle(2 * OS)
+    plain = stim.build(random.Random("stop-set-events-plain"))
+    loads = spec_edge_loads(plain)
+    clears, force_ready, want = [], {}, {}
+    for (name, early, own, adopts, clear), (index, behind, edge, sample) in zip(
+            STOP_SET_EVENTS, pairs):
+        decision = stim.ticks[sample] + SETTLE
+        assert plain.frames[index].done_cycle == decision, (label, name)
+        # The case meant: at 8x the set cycle, whose falling edge loads, and
+        # a start-bit pulse whose falling end does not.
+        assert OS == 16 or plain.filt_set[decision] and (not early or decision in loads), \
+            (label, name)
+        if own is not None:
+            start_bit_end = stim.ticks[bisect_left(stim.ticks, edge) + OS - 1]
+            falls = [c for c in range(edge + 1, start_bit_end) if plain.sync[c - 1] >
+                     plain.sync[c]]
+            assert falls and not set(falls) & set(loads), (label, name, falls)
+        stim.adopts |= {decision + offset for offset in adopts}
+        if clear is None:
+            want[index] = want[behind] = "kept"
+            continue
+        clear_cycle = decision + clear
+        clears.append(clear_cycle)
+        # Spec 4.4: a frame in progress or completing in a ts_clear cycle is
+        # dropped; a frame whose edge loaded in or before it, stale.
+        want[index] = "dropped" if clear_cycle <= decision else "kept"
+        load = max(c for c in loads if c < plain.frames[behind].start_cycle)
+        want[behind] = "dropped" if load <= clear_cycle else "kept"
+        force_ready[decision + 1] = 1
+    exp = stim.build(random.Random("stop-set-events-handshake"), clears, force_ready=force_ready)
+    starts = [f.start_cycle for f in plain.frames]
+    got = {starts.index(f.start_cycle): "dropped" for f in exp.dropped}
+    got.update({starts.index(f.start_cycle): "kept" for f in exp.taken})
+    assert got == want and not exp.discarded, f"{label}: model {got}, spec {want}"
+    dropped = {index for index, outcome in want.items() if outcome == "dropped"}
+    kept_behind = [(behind, edge) for _, behind, edge, _ in pairs if behind not in dropped]
+    check_intended(dut, exp, stim, label, dropped)
+    taken = await drive(dut, exp, label)
+    assert taken == len(exp.taken), f"{label}: {taken} frames taken, model {len(exp.taken)}"
+    await release(dut)
+    by_index = {starts.index(f.start_cycle): i for i, f in enumerate(exp.frames)}
+    own = check_lock_timestamps(exp, label, [(by_index[b], edge) for b, edge in kept_behind])
+    dut._log.info("%s: outcomes %s, kept frames behind on their own edge %s", label,
+                  [want[i] for i in sorted(want)], own)
+
+
+# ----------------------------------- a start edge whose first tick samples high
+# High pulses over the first one, two or three tick samples of a start edge
+# (0x8D: three, the edge three clocks before its first tick at
+# P = 3.3, a start bit of seven tick samples): the start edge falls on one
+# of the clocks of the tick period before its first tick, every one at
+# short tick periods, five at long ones, the frame sent at the nominal rate
+# from there; at short tick periods once with the real edge just before
+# that clock and once almost a clock before it.
+EDGE_TICK_HIGH_COUNTS = (1, 2, 3)
+EDGE_TICK_HIGH_DATA = 0x8D
+EDGE_TICK_HIGH_LEADS = (0.05, 0.95)
+
+
+def edge_clocks_before_tick(period):
+    """Clocks from a start edge to its first tick for EDGE_TICK_HIGH_COUNTS:
+    1 .. ceil(P)-1, or five of them from a tick period of nine clocks on."""
+    gap = -int(-period // 1)
+    if gap <= 8:
+        return tuple(range(1, gap))
+    return tuple(sorted({1, gap // 4, gap // 2, 3 * gap // 4, gap - 1}))
+
+
+def edge_tick_high_frame(stim, period, data, count, before, lead):
+    """An 8N1 frame on a high line sent at the nominal rate (a bit of OS
+    tick periods) from a real edge ``lead`` clocks before the cycle in which
+    sync_i falls, ``before`` clocks ahead of the start edge's first tick,
+    with sync_i high again from a clock after the edge through its first
+    ``count`` tick samples and low from a clock before the next (for three:
+    from the clock of the first through the clock of the third), a pulse
+    under 2P. Idle ticks first until the tick grid has room. Returns (the
+    start edge's cycle, the index of its first tick, the tick samples of
+    its start bit)."""
+    assert stim.level == 1 and stim.cfg.data_bits == 8 and stim.cfg.parity == PAR_NONE
+    for _ in range(8 * OS):
+        first = stim.position
+        fits = stim._tick(first) - stim._tick(first - 1) > before
+        if count == 3:
+            fits = fits and span_under_two_periods(stim, first + 2, period)
+        if fits:
+            break
+        stim.idle(1)
+    else:
+        raise AssertionError(f"no tick grid phase fits {count} high tick samples")
+    edge = stim._tick(first) - before
+    last = stim._tick(first + count - 1)
+    if count == 3:
+        rise, fall = stim._tick(first), last + 1
+    else:
+        # fall - 1 - rise < 2P
+        rise = stim.rng.randint(max(edge + 1, int(last - 2 * period) + 1), stim._tick(first))
+        fall = stim.rng.randint(last + 1, min(stim._tick(first + count),
+                                              -int(-(rise + 1 + 2 * period) // 1) - 1))
+    assert fall - 1 - rise < 2 * period
+    stim.sync += [(edge, 0), (rise, 1), (fall, 0)]
+    # each later bit from the first cycle at or after its real edge
+    bits = frame_bits(stim.cfg, data)
+    bit_clocks = OS * period
+    changes = [-int(-(edge - lead + bit_clocks * position) // 1) for position in range(11)]
+    assert changes[0] == edge and fall < changes[1]
+    for position in range(1, len(bits)):
+        if bits[position] != bits[position - 1]:
+            stim.sync.append((changes[position], bits[position]))
+    stim.level = 1
+    while stim._tick(stim.position) < changes[-1]:
+        stim.position += 1
+    stim.start_edges.append(edge)
+    stim.intended.append((data, "ok"))
+    stim.plans.append(None)
+    return edge, first, bisect_left(stim.ticks, changes[1]) - first
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def edge_first_tick_high(dut):
+    """cp_rx_edge_tick_high, spec 4.3 ("Sampling at OVERSAMPLE = 8": age
+    from the start edge's first tick, whatever it samples) and 4.4, target
+    3: 8N1 frames sent at the nominal rate on an idle line whose start bit
+    is high again from a clock after the start edge through its first one,
+    two or three tick samples (a pulse under two ticks), with the start
+    edge on the clocks of a tick period before its first tick
+    (edge_clocks_before_tick, EDGE_TICK_HIGH_LEADS); 0x8D behind every
+    three-sample pulse, random bytes with data bit 0 set
+    (the bit a start placed late reads) behind the others. The pulse's
+    falling end is a next edge the edge lock keeps out: the timestamp is
+    the start edge's. At 8x the samples are placed from the edge's first
+    tick, within two ticks after it (spec 4.3, margins). Every frame as
+    sent, no false start, at both tick periods of STOP_GRIDS, against the
+    model in every cycle, the bytes sent and the timestamps and, at 8x,
+    each frame's first stop sample tick where spec 4.3 places it."""
+    rng = random.Random("uart-rx-edge-first-tick-high")
+    await start(dut)
+    start_ticks = []
+
+    def add_frames(stim, period, grid):
+        cases = []
+        leads = EDGE_TICK_HIGH_LEADS if period < 9 else (rng.random(),)
+        for count in EDGE_TICK_HIGH_COUNTS:
+            for before in edge_clocks_before_tick(period):
+                for lead in leads:
+                    data = EDGE_TICK_HIGH_DATA if count == 3 else rng.getrandbits(8) | 1
+                    edge, first, samples = edge_tick_high_frame(stim, period, data, count,
+                                                                before, lead)
+                    cases.append((len(stim.intended) - 1, edge, first, (0, 1, 2), None))
+                    start_ticks.append((count, samples))
+                    stim.idle(2 * OS)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, "start edge's first tick high",
+                              "edge-tick-high", "frames (offset from the edge's first tick, est)")
+    # The case meant: among them a start bit of OS-1 tick samples with three high.
+    assert (3, OS - 1) in start_ticks, f"(high tick samples, start bit samples) {start_ticks}"
+    dut._log.info("(high tick samples, start bit tick samples) %s", sorted(set(start_ticks)))
+    if OS == 8:
+        dut._log.info("cover: cp_rx_edge_tick_high")
+
+
+# ------------------------------------------------- runs kept by the clock after
+# A run of exactly three votes (not the newest) with the other level on the
+# clock before its first vote and its own on the clock after its last: kept
+# (spec 4.3). 0x75 with a start bit of OS-1 tick samples, high on
+# its samples 2 and 3 from a clock after the tick before them to the clock
+# before sample 4, so that the filter flips on sample 6 and the samples are
+# placed two ticks later: the start's votes are samples 4 to 6 and data bit
+# 0's first two. In a data bit, the parity bit and the stop bit: the bit
+# before of OS-2 tick samples, so that the votes are the bit's samples 4 to 7
+# and the next bit's first, the bit after of OS+2 (the later bits back on the
+# tick grid; after the stop bit the start bit of a frame right behind), and
+# the other level on sample 4 up to the clock before sample 5. (shape, frame
+# format, bit position, data or None.)
+VOTE_AFTER_SHAPES = [("start", PAR_NONE, 0, 0x75), ("data", PAR_NONE, 4, None),
+                     ("parity", PAR_EVEN, 9, None), ("stop", PAR_NONE, 9, None)]
+
+
+def vote_after_frame(stim, shape, parity, position, data):
+    """The frame of one VOTE_AFTER_SHAPES entry (the stop shape with a
+    random 8N1 frame right behind it) after stim.cfg becomes its format;
+    the bit after ``position`` changes two clocks or more after its tick
+    before. Returns (the frame's index, its start edge, its first tick
+    index, the frame behind's index and start edge or None)."""
+    stim.set_cfg(data_bits=8, parity=parity, two_stop=0)
+    while True:
+        data = stim.rng.getrandbits(8) if data is None else data
+        bits = frame_bits(stim.cfg, data)
+        # after the stop bit the start bit of the frame behind
+        if bits[position] != (bits + [0])[position + 1]:
+            break
+        data = None
+    lengths = [OS] * len(bits)
+    if shape == "start":
+        lengths[0] = OS - 1
+        pulses = {0: (2, 2, "to_next")}
+    else:
+        lengths[position - 1] = OS - 2
+        if position + 1 < len(bits):
+            lengths[position + 1] = OS + 2
+        pulses = {position: (OS // 2, 1, "to_next")}
+    first = stim.position
+    edge = tick_frame(stim, bits, lengths, pulses, late={position + 1})
+    stim.intended.append((data, "ok"))
+    stim.start_edges.append(edge)
+    stim.plans.append(None if shape == "start" else stim._plan(first, 1))
+    index, behind = len(stim.intended) - 1, None
+    if shape == "stop":
+        behind_data = stim.rng.getrandbits(8)
+        behind_bits = frame_bits(stim.cfg, behind_data)
+        behind_edge = tick_frame(stim, behind_bits, [OS] * len(behind_bits),
+                                 start_at=change_cycle(stim, late=True))
+        stim.intended.append((behind_data, "ok"))
+        stim.start_edges.append(None)
+        stim.plans.append(None)
+        behind = (index + 1, behind_edge)
+    return index, edge, first, behind
+
+
+def check_vote_after(exp, stim, label, shaped):
+    """At 8x, for each frame of ``shaped`` [(frame index, its start edge,
+    bit position, level sent)]: the five votes of that bit's sample tick
+    (spec 4.3's timing from spec_placement) are a run of exactly three of
+    the level sent, not the newest, with the other level on the clock
+    before its first vote and the level sent on the clock after its last:
+    the case the clock after keeps (and the clock before alone would
+    overturn). Returns the votes of each, oldest first."""
+    if OS != 8:
+        return []
+    ticks = stim.ticks
+    out = []
+    for index, edge, position, level in shaped:
+        placed, _ = spec_placement(stim, exp, edge)
+        sample = placed + OS // 2 + 2 + OS * position
+        votes = [exp.sync[ticks[k]] for k in range(sample - 4, sample + 1)]
+        places = [k for k, vote in enumerate(votes) if vote == level]
+        where = f"{label}: frame {index} bit {position}"
+        assert len(places) == 3 and places[2] - places[0] == 2 and places[0] < 2, \
+            f"{where}: votes {votes}"
+        run = sample - 4 + places[0]
+        before, after = exp.sync[ticks[run] - 1], exp.sync[ticks[run + 2] + 1]
+        assert (before, after) == (1 - level, level), f"{where}: clocks around the run"
+        out.append("".join(map(str, votes)))
+    return out
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def vote_run_kept_by_clock_after(dut):
+    """cp_rx_vote_after, spec 4.3 ("Sampling at OVERSAMPLE = 8": a run of
+    three votes is bare only when the clock samples before its first vote
+    and after its last both differ from it), target 3: 0x75
+    (a start bit of OS-1 tick samples high on its samples 2 and 3, which
+    places the samples two ticks late, so that the start's votes are a run
+    of three low with the pulse on the clock before it and the start bit on
+    the clock after it), and the same run in a data bit of an 8N1 frame,
+    the even parity bit of an 8E1 frame and the stop bit of an 8N1 frame
+    with a frame right behind it (VOTE_AFTER_SHAPES): each sample holds the
+    level sent, where the clock before alone would overturn it. Every
+    frame as sent, no false start, at both tick periods of STOP_GRIDS,
+    against the model in every cycle, the bytes sent and the timestamps
+    (spec 4.4), the clean starts' stop decisions from the tick grid and, at
+    8x, the shapes of the votes from spec 4.3's placement, each frame's
+    first stop sample tick where spec 4.3 places it (0x75 two ticks after
+    its first tick). The same stimuli at 16x."""
+    rng = random.Random("uart-rx-vote-run-kept-by-clock-after")
+    await start(dut)
+    shaped, behind = [], []
+
+    def add_frames(stim, period, grid):
+        cases = []
+        shaped.clear()
+        behind.clear()
+        for shape, parity, position, data in VOTE_AFTER_SHAPES:
+            index, edge, first, after = vote_after_frame(stim, shape, parity, position, data)
+            level = frame_bits(stim.cfg, stim.intended[index][0])[position]
+            shaped.append((index, edge, position, level))
+            cases.append((index, edge, first, (2,) if shape == "start" else (0,), None))
+            if after is not None:
+                behind.append(after)
+            stim.idle(2 * OS)
+        return cases
+
+    def after_run(exp, stim, label):
+        votes = check_vote_after(exp, stim, label, shaped)
+        check_lock_timestamps(exp, label, behind)
+        if OS == 8:
+            dut._log.info("%s: votes of the start, data, parity and stop samples %s", label,
+                          votes)
+    await run_next_edge_grids(dut, rng, add_frames, "vote run kept by the clock after",
+                              "vote-after", "frames", after_run=after_run)
+    if OS == 8:
+        dut._log.info("cover: cp_rx_vote_after")
+
+
+# ------------------------ high pulses on three tick samples of a start bit
+# A high pulse on exactly three tick samples of a start bit (from the clock
+# of the first through the clock of the third, under two ticks) from its
+# first, second or third tick sample, data bit 0 high or low, in a start bit
+# of OS tick samples or of OS-1. Spec 4.2 and 4.3 (8x): the pulse brings
+# the filter's count back to saturation, so the filter flips on the third
+# tick sample of 0 after the pulse, and with A the start edge's first tick
+# the samples are placed for max(A, min(E - 4, A + 2)). From the pulse's
+# first tick sample (est, offset of the placement from A), the clock before
+# the pulse and the clock after it low:
+# 0: the pulse on samples 0 to 2: the flip on sample 5, est 4, placed one
+#    tick after A;
+# 1: on samples 1 to 3: the flip on sample 6, est 4, placed two ticks
+#    after A;
+# 2: on samples 2 to 4: the flip on sample 7, est 5, placed two ticks
+#    after A.
+# In a start bit of OS-1 tick samples sample 7 is data bit 0's first: with
+# data bit 0 low the flip comes there all the same; with it high the filter
+# does not flip before data bit 0 and the frame gets no start, the start
+# bit that spec 4.3's margins leave outside them (among these frames the
+# P 8.02 shape, 0xBF). At 16x none of this exists: the same stimuli at the
+# short tick period, as sent.
+START_THREE_SAMPLE_SHAPES = {0: (4, 1), 1: (4, 2), 2: (5, 2)}
+START_THREE_SAMPLE_GRIDS = {8: [("P 8.02", 32, 535_532_082)] + STOP_GRIDS[8],
+                            16: STOP_GRIDS[16][1:]}
+
+
+def three_sample_pulse_frame(stim, period, start_len, first, data, behind):
+    """One 8N1 frame ``data`` whose start bit holds ``start_len`` tick
+    samples and a high pulse on exactly its tick samples ``first`` ..
+    ``first`` + 2, on an idle line or, with ``behind``, right behind a
+    random 8N1 frame, and a random 8N1 frame right behind it. Idle ticks
+    first until the pulse lies under 2P. Returns (its index, its start
+    edge, its first tick's index)."""
+    cfg = stim.cfg
+    bits = frame_bits(cfg, data)
+    lead = len(frame_bits(cfg, 0)) * OS if behind else 0
+    for _ in range(8 * OS):
+        if span_under_two_periods(stim, stim.position + lead + first + 2, period):
+            break
+        stim.idle(1)
+    else:
+        raise AssertionError(f"no tick grid phase fits the start pulse at {first}")
+    if behind:
+        ahead = stim.rng.getrandbits(8)
+        first_low = stim.position
+        edge = tick_frame(stim, frame_bits(cfg, ahead), [OS] * len(bits))
+        stim.intended.append((ahead, "ok"))
+        stim.start_edges.append(edge)
+        stim.plans.append(stim._plan(first_low, 1))
+    first_tick = stim.position
+    edge = tick_frame(stim, bits, [start_len] + [OS] * (len(bits) - 1),
+                      {0: (first, 3, "ticks")})
+    stim.intended.append((data, "ok"))
+    stim.start_edges.append(edge)
+    stim.plans.append(None)
+    index = len(stim.intended) - 1
+    after = stim.rng.getrandbits(8)
+    first_low = stim.position
+    stim.start_edges.append(tick_frame(stim, frame_bits(cfg, after), [OS] * len(bits)))
+    stim.intended.append((after, "ok"))
+    stim.plans.append(stim._plan(first_low, 1))
+    return index, edge, first_tick
+
+
+async def start_pulse_three_samples_case(dut, start_len, name, seed):
+    """The frames of START_THREE_SAMPLE_SHAPES in start bits of
+    ``start_len`` tick samples, data bit 0 high and low, each on an idle
+    line and right behind a frame, with a frame right behind it (data 0xBF
+    for the pulse on the third to fifth tick samples of a start bit of OS-1
+    with data bit 0 high, else random), at the tick grids of
+    START_THREE_SAMPLE_GRIDS (run_next_edge_grids as ``name`` with the seed
+    ``seed``); at 8x each frame placed as START_THREE_SAMPLE_SHAPES gives,
+    the frames behind and in front of it for their own first low tick
+    sample, but the frame that spec 4.3's margins leave outside them (a
+    start bit of seven tick samples, the pulse on its third to fifth, data
+    bit 0 high), checked as sent only."""
+    rng = random.Random(seed)
+    await start(dut)
+
+    def add_frames(stim, period, grid):
+        cases = []
+        for first, (est, offset) in START_THREE_SAMPLE_SHAPES.items():
+            for bit0 in (1, 0):
+                for behind in (False, True):
+                    outside = OS == 8 and (start_len, first, bit0) == (OS - 1, 2, 1)
+                    data = 0xBF if (start_len, first, bit0) == (OS - 1, 2, 1) else \
+                        (rng.getrandbits(8) & 0xFE) | bit0
+                    index, edge, first_tick = three_sample_pulse_frame(stim, period, start_len,
+                                                                       first, data, behind)
+                    if behind:
+                        cases.append((index - 1, stim.start_edges[index - 1],
+                                      stim.plans[index - 1][0], (0,), (2,)))
+                    if not outside:
+                        cases.append((index, edge, first_tick, (offset,), (est,)))
+                    cases.append((index + 1, stim.start_edges[index + 1],
+                                  stim.plans[index + 1][0], (0,), None))
+                    stim.idle(2 * OS)
+        return cases
+    await run_next_edge_grids(dut, rng, add_frames, name, seed,
+                              "frames (offset from the first tick, est)",
+                              grids=START_THREE_SAMPLE_GRIDS[OS])
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def start_pulse_on_three_samples(dut):
+    """cp_rx_next_edge, spec 4.2 and 4.3, target 3: 8N1 frames whose start
+    bit of OS tick samples holds a high pulse under two ticks on exactly
+    three tick samples from its first, second or third
+    (START_THREE_SAMPLE_SHAPES), data bit 0 high and low, each on an idle
+    line and right behind a frame, with a frame right behind it. At 8x the
+    filter's flip starts each frame, placed one tick after its start edge's
+    first tick (est 4) for the pulse on the first to third tick samples,
+    two ticks after it (est 4) for the second to fourth and two ticks after
+    it (est 5) for the third to fifth; the frames behind on their own start
+    edges. Every frame as sent with its own start edge's timestamp, no false
+    start, at the tick periods 8.02, 54.254 and 3.3 (16x: 3.3), against the
+    model in every cycle, the clean frames' stop decisions from the tick
+    grid and, at 8x, each frame's first stop sample tick where spec 4.3
+    places it."""
+    await start_pulse_three_samples_case(dut, OS, "start pulse on three samples",
+                                         "uart-rx-start-pulse-on-three-samples")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def start_pulse_on_three_of_short_start(dut):
+    """Spec 4.2 and 4.3, target 3: start_pulse_on_three_samples with start
+    bits of OS-1 tick samples, among them at 8x the P 8.02 shape (a start
+    bit of seven tick samples, the pulse on its third to fifth, data bit 0
+    high: 0xBF), which spec 4.3's margins leave outside them: the filter
+    does not flip before data bit 0 and the frame gets no start. That frame
+    is checked as sent, like every other; the others are also placed as
+    START_THREE_SAMPLE_SHAPES gives (the flip on sample 7 is then data bit
+    0's first, low). At 16x every frame as sent."""
+    await start_pulse_three_samples_case(dut, OS - 1, "start pulse on three of a short start",
+                                         "uart-rx-start-pulse-on-three-of-short-start")

@@ -1,0 +1,335 @@
+"""Target 3 at OVERSAMPLE 8 at the top level, in five fixed cases: a low pulse under two ticks
+in a last stop bit of seven tick samples after a 0 bit, 0xA5 right behind (8.020 and 9.44 clocks
+a tick), a high pulse under two ticks early in a start bit (3.3 and 9.44 clocks a tick), and one
+on the third to fifth tick samples of a start bit of seven (8.020 clocks a tick), the start bit
+that the margins of the spec's section 4.3 leave outside them. Lines bit-banged per cycle;
+records against the bytes sent and their start edges, trig_o and memory against the models.
+"""
+BUILD = {
+    "toplevel": "tb_odeon_trig",
+    "sources": ["rtl/uart/odeon_trig.f", "tests/top/tb_odeon_trig.sv"],
+    "variants": [
+        {"name": "os8", "parameters": {"N_CH": 8, "OVERSAMPLE": 8, "ACC_W": 32, "PRE_DEPTH": 1,
+                                       "BURST_LEN": 1, "MAX_OUTSTANDING": 1}},
+    ],
+    "timeout_s": 600,
+}
+
+import math
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model.ot_types import Record
+from probe_bench import ProbeBench, rec_str
+from top_bench import ACC_W, OVERSAMPLE, TRIG_DELAY_AFTER_STOP_TICK as TRIG_DELAY
+from test_top_start_edge import CycleDriver, on_whole_ns
+from test_top_t3_stop import STOP_TICK, configure_channel0, drain_and_read_line
+
+# Increments at ACC_W 32 (spec section 3): 8.020, 9.44 and 3.3 clocks a tick.
+INC_8020, INC_944, INC_330 = 535_532_082, 454_975_349, 1_301_505_241
+RING = (0, 32 * 1024)
+FIRST_BYTE, FOLLOWER = 0x11, 0xA5
+FRAME_BITS = 10             # 8N1
+# Cycles are the records' timestamps: cfg_apply_i high in cycle -4, the
+# channel adopts in -3, arm_i high from -1, so the timestamp of cycle 0 is 0
+# (spec 4.4). rx_i of cycle n is rx_i sampled at the edge that ends it: the
+# first flop's value in cycle n + 1, the synchronized line's in n + 2, so a
+# tick in cycle n + 2 samples rx_i of cycle n.
+APPLY_TS, ARM_TS = -4, -1
+
+
+def edges_of(frames, bit_clocks):
+    """[(edge, byte)] of bursts [(edge, bytes)] sent back to back."""
+    return [(edge + index * FRAME_BITS * bit_clocks, byte) for edge, burst in frames
+            for index, byte in enumerate(burst)]
+
+
+def sender_line(frames, pulses, bit_clocks, end):
+    """rx_i per cycle 0..end-1 of a sender at the nominal rate: bursts
+    [(edge, bytes)] of 8N1 frames back to back, the first start edge at a
+    real time ``edge`` in clocks and bit k of the burst from cycle
+    ceil(edge + k bit_clocks) (the first sample after that bit's edge), high
+    between bursts; then pulses [(first, last, level)]."""
+    line = [1] * end
+    for edge, byte in edges_of(frames, bit_clocks):
+        levels = [0] + [(byte >> k) & 1 for k in range(8)] + [1]
+        for k, level in enumerate(levels):
+            for cycle in range(math.ceil(edge + k * bit_clocks),
+                               math.ceil(edge + (k + 1) * bit_clocks)):
+                line[cycle] = level
+    for first, last, level in pulses:
+        for cycle in range(first, last + 1):
+            line[cycle] = level
+    return line
+
+
+def runs_of(line):
+    """[(first cycle, level)] of each run after the initial high."""
+    return [(cycle, level) for cycle, level in enumerate(line)
+            if level != (line[cycle - 1] if cycle else 1)]
+
+
+# Each case: the increment; the frames (start edge in clocks, byte) and the
+# pulse; rx_i's runs where the case lists them (checked against the
+# sender above); the tick samples of a window with their levels, the ticks
+# the pulse covers; the records (byte, timestamp) the bytes sent and their
+# start edges give, each a hit with no flag.
+CASES = {
+    # Data bit 7 of 0x5A leaves the filter low; the pulse on the stop bit's
+    # third to fifth tick samples keeps the filter from passing its high.
+    # Any edge in (4, 5] starts 0x11 in cycle 5; 0x5A's edge in (967.12,
+    # 967.28] gives the runs listed.
+    "stop_pulse_8p020": {
+        "inc": INC_8020,
+        "frames": [(4.5, [FIRST_BYTE]), (967.2, [0x5A, FOLLOWER])],
+        "pulse": (1568, 1584, 0),
+        "runs": [(968, 0), (1096, 1), (1160, 0), (1224, 1), (1353, 0), (1417, 1), (1481, 0),
+                 (1545, 1), (1568, 0), (1585, 1), (1609, 0), (1673, 1), (1738, 0), (1802, 1),
+                 (1866, 0), (1994, 1), (2058, 0), (2123, 1)],
+        "runs_from": 900,
+        "window": (1536, 1617),
+        "ticks": [(1536, 0), (1544, 0), (1552, 1), (1560, 1), (1568, 0), (1576, 0), (1584, 0),
+                  (1592, 1), (1600, 1), (1609, 0), (1617, 0)],
+        "stop_bit": (1545, 1608),
+        "pulse_ticks": [1568, 1576, 1584],
+        "records": [(FIRST_BYTE, 5), (0x5A, 968), (FOLLOWER, 1609)],
+    },
+    # The same at 9.44: 0x5A's edge in (940.32, 940.8] puts its stop bit at
+    # 1621..1695 and 0xA5 from 1696 (bit k from ceil(edge + 75.52 k)).
+    "stop_pulse_9p44": {
+        "inc": INC_944,
+        "frames": [(4.5, [FIRST_BYTE]), (940.5, [0x5A, FOLLOWER])],
+        "pulse": (1649, 1667, 0),
+        "anchors": [(941, 0), (1621, 1), (1649, 0), (1668, 1), (1696, 0)],
+        "window": (1621, 1695),
+        "ticks": [(1630, 1), (1639, 1), (1649, 0), (1658, 0), (1667, 0), (1677, 1), (1686, 1)],
+        "stop_bit": (1621, 1695),
+        "pulse_ticks": [1649, 1658, 1667],
+        "records": [(FIRST_BYTE, 5), (0x5A, 941), (FOLLOWER, 1696)],
+    },
+    # A pulse over the first three tick samples after the start edge.
+    "start_pulse_3p3": {
+        "inc": INC_330,
+        "frames": [(82.5, [0x8D])],
+        "pulse": (86, 92, 1),
+        "runs": [(83, 0), (86, 1), (93, 0), (109, 1), (136, 0), (162, 1), (215, 0), (294, 1)],
+        "runs_from": 0,
+        "window": (82, 122),
+        "ticks": [(82, 1), (86, 1), (89, 1), (92, 1), (96, 0), (99, 0), (102, 0), (105, 0),
+                  (109, 1), (112, 1), (115, 1), (119, 1), (122, 1)],
+        "start_bit": (83, 108),
+        "pulse_ticks": [86, 89, 92],
+        "records": [(0x8D, 83)],
+    },
+    # A pulse that leaves the first low tick sample in place and delays the
+    # filter's flip; the re-qualification's low votes begin after it.
+    "start_pulse_9p44": {
+        "inc": INC_944,
+        "frames": [(308.1, [0x75])],
+        "pulse": (336, 354, 1),
+        "runs": [(309, 0), (336, 1), (355, 0), (384, 1), (460, 0), (535, 1), (611, 0), (686, 1),
+                 (913, 0), (988, 1)],
+        "runs_from": 0,
+        "window": (308, 393),
+        "ticks": [(308, 1), (317, 0), (327, 0), (336, 1), (346, 1), (355, 0), (365, 0), (374, 0),
+                  (384, 1), (393, 1)],
+        "start_bit": (309, 383),
+        "pulse_ticks": [336, 346],
+        "records": [(0x75, 309)],
+    },
+    # A start bit of seven tick samples (its edge on the clock after the
+    # first tick of a nine-clock gap) with a pulse on exactly its third to
+    # fifth: the filter's count goes 2, 1, 2, 3, 3, 2, 1 and back up in
+    # data bit 0, so it never flips before data bit 0, and with data bit 0
+    # high the frame gets no start (spec 4.3, margins). rx_i is the
+    # shape's synchronized line (0 from 4819, 1 from 4843, 0 from 4860, 1
+    # from 4883, 0 from 5268, 1 from 5332, on a grid whose nine-clock gap
+    # ends at 4827) two cycles earlier, the synchronizer's latency, and one
+    # tick period earlier still, for this bench's grid, whose gap ends at
+    # 4817: an edge in (4808, 4808.84] gives the runs listed.
+    "start_pulse_seven_8p020": {
+        "inc": INC_8020,
+        "frames": [(4808.5, [0xBF])],
+        "pulse": (4833, 4849, 1),
+        "runs": [(4809, 0), (4833, 1), (4850, 0), (4873, 1), (5258, 0), (5322, 1)],
+        "runs_from": 0,
+        "window": (4808, 4881),
+        "ticks": [(4808, 1), (4817, 0), (4825, 0), (4833, 1), (4841, 1), (4849, 1), (4857, 0),
+                  (4865, 0), (4873, 1), (4881, 1)],
+        "start_bit": (4809, 4872),
+        "start_samples": 7,
+        "pulse_ticks": [4833, 4841, 4849],
+        "records": [(0xBF, 4809)],
+    },
+}
+
+
+async def run_case(dut, name):
+    """Channel 0 at the case's increment, 8N1, every frame a hit, pre_depth
+    1, PULSE mode, a 32 KB ring at 0, memory always ready; rx_i as the case
+    gives it. Memory: the bytes sent, each a hit with no flag, stamped with
+    its start edge (spec 4.4); trig_o one clock per frame, TRIG_DELAY clocks
+    after its first stop sample tick as the models place it; memory and
+    trig_o cycle by cycle against the models."""
+    case = CASES[name]
+    inc = case["inc"]
+    tick_clocks = (1 << ACC_W) / inc
+    bit_clocks = OVERSAMPLE * tick_clocks
+    edges = edges_of(case["frames"], bit_clocks)
+    sent = [byte for _, byte in edges]
+    last_edge = edges[-1][0]
+    line = sender_line(case["frames"], [case["pulse"]], bit_clocks,
+                       math.ceil(last_edge + (FRAME_BITS + 1) * bit_clocks))
+    runs = runs_of(line)
+    # The listed rx_i is that of a sender at the nominal rate.
+    if "runs" in case:
+        listed = [run for run in runs if run[0] >= case["runs_from"]]
+        assert listed == case["runs"], f"{name}: the sender's runs {listed}, the case's " \
+            f"{case['runs']}"
+    for cycle, level in case.get("anchors", ()):
+        assert line[cycle] == level and line[cycle - 1] != level, \
+            f"{name}: the sender's rx_i does not change to {level} in cycle {cycle}"
+
+    bench = ProbeBench(dut, f"top-t3-os8-{name}")
+    await on_whole_ns()
+    await bench.start()
+    glb, inc_from = await configure_channel0(bench, baud_inc=inc, ring=RING)
+    apply_cycle = bench.apply_log[-1][0]
+    arm_cycle = apply_cycle + ARM_TS - APPLY_TS
+    ts_zero = arm_cycle + 1
+
+    def sample_cycle(stamp):
+        """The bench's cycle of rx_i of timestamp ``stamp``: the cycle that
+        the sampling edge starts."""
+        return ts_zero + stamp + 1
+    driver = CycleDriver(bench)
+    driver.set_arm(arm_cycle, 1)
+    for stamp, level in runs:
+        driver.put("line0_i", sample_cycle(stamp), level)
+    await driver.run()
+    assert bench.arm_log[-1] == (arm_cycle, 1)
+    starts = {byte: sample_cycle(math.ceil(edge)) for edge, byte in edges}
+    # Eight bit times more than the drain's three: a frame the receiver
+    # would start on the line's last change completes before the end.
+    await ClockCycles(dut.clk_i, round(8 * bit_clocks))
+    end_cycle, meta, _, ticks, first_tick = await drain_and_read_line(bench, inc_from, starts,
+                                                                         baud_inc=inc)
+
+    # The stimulus is the one meant, on the recorded line: rx_i cycle by
+    # cycle, the tick samples of the window with their levels, and the ticks
+    # the pulse covers.
+    def rx_at(stamp):
+        return meta.at(sample_cycle(stamp))
+    recorded = [rx_at(stamp) for stamp in range(len(line))]
+    assert recorded == line, f"{name}: rx_i as recorded differs from the sender's in cycles " \
+        f"{[c for c, (r, s) in enumerate(zip(recorded, line)) if r != s][:8]}"
+    assert rx_at(len(line)) == 1 and meta.next_change_after(sample_cycle(len(line))) > end_cycle, \
+        f"{name}: rx_i not high from cycle {len(line)} to the end"
+    tick_stamps = [tick - ts_zero - 2 for tick in ticks]
+    first, last = case["window"]
+    seen = [(stamp, rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
+    assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
+    bit_first, bit_last = case.get("stop_bit") or case["start_bit"]
+    in_bit = [stamp for stamp in tick_stamps if bit_first <= stamp <= bit_last]
+    pulse_first, pulse_last, _ = case["pulse"]
+    covered = [stamp for stamp in in_bit if pulse_first <= stamp <= pulse_last]
+    assert covered == case["pulse_ticks"], \
+        f"{name}: the pulse {pulse_first}..{pulse_last} covers tick samples {covered}"
+    if "stop_bit" in case:
+        assert len(in_bit) == 7 and covered == in_bit[2:5], \
+            f"{name}: stop bit tick samples {in_bit}, pulse on {covered}"
+    if "start_samples" in case:
+        assert len(in_bit) == case["start_samples"] and covered == in_bit[2:5], \
+            f"{name}: start bit tick samples {in_bit}, pulse on {covered}"
+    dut._log.info("%s: %.3f clocks a tick, 2P = %.2f; pulse %d..%d (%d clock samples) on tick "
+                  "samples %s of %s; timestamps of cycles from %d", name, tick_clocks,
+                  2 * tick_clocks, pulse_first, pulse_last, pulse_last - pulse_first + 1,
+                  covered, in_bit, ts_zero)
+
+    # The design against the models first (memory, trig_o, the bus), so that
+    # records not as sent are the models' as well.
+    wr_ptr, wrapped = int(dut.wr_ptr_o.value), int(dut.wrap_o.value)
+    pred = bench.predict(end_cycle)
+    session = pred.sessions[-1]
+    assert session.arm_cycle == arm_cycle, \
+        f"{name}: the model's arm in cycle {session.arm_cycle}, arm_i rose in {arm_cycle}"
+    assert apply_cycle + 1 in pred.adopt_cycles[0], \
+        f"{name}: channel 0 adopts in {pred.adopt_cycles[0]}, not in timestamp -3"
+    bench.check_ring(glb, session.expected, wr_ptr, wrapped, name)
+    bench.check_trig(pred, session.arm_cycle)
+    bench.check_axi()
+
+    # The requirement's values: every field of every record in memory.
+    got = bench.read_ring(glb, wr_ptr, wrapped)
+    want = [Record(channel=0, data=byte, ts=stamp, trigger=1) for byte, stamp in case["records"]]
+    assert [Record.unpack(rec) for rec in got] == want, (
+        f"{name}: records [{', '.join(rec_str(rec) for rec in got)}]: expected "
+        f"[{', '.join(rec_str(rec.pack()) for rec in want)}] (the bytes sent, each a hit with no "
+        f"flag, stamped with its start edge)")
+    assert int(dut.ovf_o.value) == 0 and int(dut.bus_err_o.value) == 0, \
+        f"{name}: ovf_o {int(dut.ovf_o.value)}, bus_err_o {int(dut.bus_err_o.value)}"
+
+    # trig_o: one clock per frame (PULSE), TRIG_DELAY clocks after the first
+    # stop sample tick the model places; that tick as the timing table of
+    # spec 4.3 places it from the frame's own start edge (its first tick,
+    # whatever it samples), +0..+2 ticks for a pulse in the start bit
+    # (spec 4.3, margins).
+    frames = pred.frames[0]
+    assert [f.data for f in frames] == sent, \
+        f"{name}: the model's frames {[hex(f.data) for f in frames]}, sent {[hex(b) for b in sent]}"
+    stop_ticks = [f.stop_tick_cycle for f in frames]
+    leads = (0, 1, 2) if "start_bit" in case else (0,)
+    lates = []
+    for frame in frames:
+        late = ticks.index(frame.stop_tick_cycle) - first_tick[frame.data] - STOP_TICK
+        lates.append(late)
+        assert late in leads, (
+            f"{name}: the model's first stop sample tick of {frame.data:#x} in cycle "
+            f"{frame.stop_tick_cycle}, {late} ticks from the timing table's for its start edge")
+    trig = bench.levels("trig_o", end_cycle)
+    rises = [n for n in range(1, end_cycle + 1) if trig[n] and not trig[n - 1]]
+    want_rises = [tick + TRIG_DELAY for tick in stop_ticks]
+    assert rises == want_rises and all(not trig[n + 1] for n in rises), (
+        f"{name}: trig_o rises at {rises}, expected one clock at {want_rises} ({TRIG_DELAY} "
+        f"after the first stop sample ticks {stop_ticks})")
+    assert end_cycle > stop_ticks[-1] + 2 * TRIG_DELAY
+    dut._log.info("%s: records %s; first stop sample ticks at timestamps %s, %s ticks from the "
+                  "timing table's", name, [rec_str(rec) for rec in got],
+                  [t - ts_zero for t in stop_ticks], lates)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_stop_pulse_8p020(dut):
+    """8.020 clocks a tick: 0x11; 0x5A with a low pulse of 17 clock samples on its stop bit's
+    third to fifth tick samples; 0xA5 right behind. Records 0x11, 0x5A, 0xA5 at 5, 968, 1609."""
+    await run_case(dut, "stop_pulse_8p020")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_stop_pulse_9p44(dut):
+    """9.44 clocks a tick: as at 8.020, the pulse of 19 clock samples. Records at 5, 941,
+    1696."""
+    await run_case(dut, "stop_pulse_9p44")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_pulse_3p3(dut):
+    """3.3 clocks a tick: 0x8D with a high pulse of 7 clock samples on the three tick samples
+    after its start edge. Record 0x8D at 83."""
+    await run_case(dut, "start_pulse_3p3")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_pulse_9p44(dut):
+    """9.44 clocks a tick: 0x75 with a high pulse of 19 clock samples on its start bit's third
+    and fourth tick samples. Record 0x75 at 309."""
+    await run_case(dut, "start_pulse_9p44")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_pulse_seven_8p020(dut):
+    """8.020 clocks a tick: 0xBF with a start bit of seven tick samples and a high pulse of 17
+    clock samples on exactly its third to fifth, where the filter does not flip before data bit
+    0. Record 0xBF at 4809, as sent."""
+    await run_case(dut, "start_pulse_seven_8p020")
