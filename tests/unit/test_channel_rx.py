@@ -978,6 +978,14 @@ def t3_bits(data, tail=(1,)):
     return [0] + [(data >> k) & 1 for k in range(8)] + list(tail)
 
 
+def t3_not_as_sent(received, sent):
+    """Indices of the frames sent whose records are not exactly one, with
+    their data and no parity error, framing error, break or trigger."""
+    return [index for index, got in enumerate(received)
+            if [(f.data, f.parity_err, f.framing_err, f.brk, f.trigger) for f in got] !=
+            [(sent[index], 0, 0, 0, 0)]]
+
+
 def t3_received(bench, starts):
     """The records of each frame sent, by the frame in whose span (from its
     entry in ``starts``, a cycle) each became valid."""
@@ -1953,9 +1961,7 @@ async def t3_start_sweep(dut, tick, lengths, phases, seed, pattern=0, rotate=Fal
     await end_run()
     await Timer(int(3 * bit_ps), unit="ps")
     received = t3_received(bench, t3_spans(starts, period))
-    wrong = [index for index, got in enumerate(received)
-             if [(f.data, f.parity_err, f.framing_err, f.brk, f.trigger) for f in got] !=
-             [(sent[index], 0, 0, 0, 0)]]
+    wrong = t3_not_as_sent(received, sent)
     wrong_by = {}
     for index in wrong:
         key = (described[index][0], described[index][2])
@@ -2260,9 +2266,7 @@ async def t3_stop_set_sweep(dut, tick, phases, seed):
             earliest = behind_sync[width] + gap
     await Timer(int(3 * bit_ps), unit="ps")
     received = t3_received(bench, t3_spans(starts, period))
-    wrong = [index for index, got in enumerate(received)
-             if [(f.data, f.parity_err, f.framing_err, f.brk, f.trigger) for f in got] !=
-             [(sent[index], 0, 0, 0, 0)]]
+    wrong = t3_not_as_sent(received, sent)
     wrong_by = {}
     for index in wrong:
         first = described[index - index % 2]
