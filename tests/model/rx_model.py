@@ -3106,7 +3106,30 @@ def _sample_tick_index(ticks, start_cycle, lead, position):
     return bisect_right(ticks, start_cycle) + 3 + 8 * position - lead
 
 
-class _NextEdgeStream:
+class _GridStream:
+    """What the self-check's streams on a phase accumulator's tick grid
+    share: a frame's bits from its data and format, a bit edge on the grid,
+    and the stimulus of the stream (``levels`` of sync, ``adopt``, ``cfg``,
+    ``ticks``, ``pos``)."""
+
+    def bits_of(self, data):
+        bits = [0] + [(data >> k) & 1 for k in range(8)]
+        if self.cfg.parity != PAR_NONE:
+            bits.append((bin(data).count("1") + (self.cfg.parity == PAR_ODD)) % 2)
+        return bits + [1] * (1 + self.cfg.two_stop)
+
+    def edge(self, index, lag):
+        """A bit edge ``lag`` clocks before tick ``index``, after the tick before it."""
+        return max(self.ticks[index] - lag, self.ticks[index - 1] + 1)
+
+    def stimulus(self):
+        """(pending copies, rx_i transitions, end cycle)."""
+        levels = normalize(self.levels)
+        end = self.ticks[self.pos + 24]
+        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
+
+
+class _NextEdgeStream(_GridStream):
     """One stream of the next-edge check: 8N1 or 8E1 frames on the tick
     grid of a rate of NEXT_EDGE_RATES, their bit edges ``lag`` clocks before
     their first tick samples, with pulses under two ticks (_pulse_at). Cases
@@ -3131,14 +3154,7 @@ class _NextEdgeStream:
         self.levels, self.plan = [], []
         self.pos, self.cases = 3 * 8, 0
 
-    def bits_of(self, data):
-        bits = [0] + [(data >> k) & 1 for k in range(8)]
-        if self.cfg.parity != PAR_NONE:
-            bits.append((bin(data).count("1") + (self.cfg.parity == PAR_ODD)) % 2)
-        return bits + [1]
 
-    def edge(self, index, lag):
-        return max(self.ticks[index] - lag, self.ticks[index - 1] + 1)
 
     def own_pulse(self, kind, first_low, lag, bits):
         """A pulse of ``kind`` (OWN_PULSES) in the frame whose first low tick
@@ -3277,11 +3293,6 @@ class _NextEdgeStream:
             return True
         return False
 
-    def stimulus(self):
-        """(pending copies, rx_i transitions, end cycle)."""
-        levels = normalize(self.levels)
-        end = self.ticks[self.pos + 24]
-        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
 
 
 def _next_edge_specs(rng, rate):
@@ -3514,7 +3525,7 @@ MEND_CASES_PER_STREAM = 16
 START_SWEEP_SLOW_CASES = 160
 
 
-class _MendStream:
+class _MendStream(_GridStream):
     """One stream of the mend's sweeps: frames of one 8x format on the tick
     grid of a rate of MEND_RATES, each bit edge ``lag`` clocks before its
     first tick sample (or, for a lag of a tick period or more, on the clock
@@ -3538,14 +3549,7 @@ class _MendStream:
         self.levels, self.plan = [], []
         self.pos, self.cases = 3 * 8, 0
 
-    def bits_of(self, data):
-        bits = [0] + [(data >> k) & 1 for k in range(8)]
-        if self.cfg.parity != PAR_NONE:
-            bits.append((bin(data).count("1") + (self.cfg.parity == PAR_ODD)) % 2)
-        return bits + [1] * (1 + self.cfg.two_stop)
 
-    def edge(self, index, lag):
-        return max(self.ticks[index] - lag, self.ticks[index - 1] + 1)
 
     def put_frame(self, first, lag, bits, pulses, want, **facts):
         """A frame from tick ``first``, its bit edges on the tick grid."""
@@ -3734,11 +3738,6 @@ class _MendStream:
         self.cases += 1
         return True
 
-    def stimulus(self):
-        """(pending copies, rx_i transitions, end cycle)."""
-        levels = normalize(self.levels)
-        end = self.ticks[self.pos + 24]
-        return [(self.adopt, self.cfg)], [(c - 1, level) for c, level in levels], end
 
 
 def _mend_stream_run(stream, label):
