@@ -1676,12 +1676,18 @@ property                      unit           proof         meaning; RTL assertio
 ``p_flip_needs_three``        glitch filter  PDR           a flip comes on the third tick sample against the
                                                            output level at the earliest;
                                                            ``a_flip_needs_three``
+``p_set_high``                glitch filter  PDR           after a set the output is 1, ``line_q`` 1, no
+                                                           flip waits and the count is 3, or 2 where the
+                                                           set cycle's tick sampled 0; ``a_set_high``
+``p_set_output_unchanged``    glitch filter  PDR           a set leaves the output of its own cycle as the
+                                                           state gave it
 ============================= ============== ============= ==================================================
 
 The glitch-filter wrapper constrains its input to one pulse against the
 saturated level (the count saturated, no flip waiting, the line at that
 level in the cycle before), of any length in clock samples, then the level
-for good, with the ticks free in every cycle. Since a pulse shorter than two
+for good, with the ticks free in every cycle and the set free before the
+pulse and absent from it on. Since a pulse shorter than two
 tick periods never covers three tick samples and a clock sample beyond them
 (section 4.2), ``p_pulse_no_flip`` gives target 3's filter half for every
 tick period. The RTL assertion ``a_flip_needs_three`` is the design-side
@@ -1689,7 +1695,8 @@ form (a flip comes on the third tick sample against the output level since
 the count last saturated at it, at the earliest), which the wrapper proves
 as well. Its cover task reaches a two-sample pulse, a flip abandoned after a
 pulse of exactly three tick samples, a flip completed through
-``flip_wait`` and a flip by a pulse that starts off a tick.
+``flip_wait``, a flip by a pulse that starts off a tick, a set from the low
+level and in a waiting flip, and a pulse after a set.
 
 11. Targets and how they are measured
 =====================================
