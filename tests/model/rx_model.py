@@ -3750,11 +3750,8 @@ def _mend_stream_run(stream, label):
     filtered line (the trace's), and every such completion a set cycle.
     Returns (trace, frames, placements or None, loads)."""
     pend, transitions, end = stream.stimulus()
-    model = RxModel(8, 32)
-    for item in pend:
-        model.set_cfg(*item)
     ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
-    trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+    model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
     # completions (not breaks) that go to HUNT, on a low filtered line
     states = trace["states"]
     lows = sorted(f.line_done_cycle for f in frames + model.dropped
@@ -3777,6 +3774,17 @@ def _mend_stream_run(stream, label):
             label, item, frame, edge_cycle)
     assert model.starts == _lead_oracle(trace), (label, model.starts, _lead_oracle(trace))
     return trace, frames, _start_placements(trace), loads
+
+
+def _model_run(label, pend, transitions, end, ts_of):
+    """A channel model at OVERSAMPLE 8 and ACC_W 32 given the pending
+    copies ``pend``, run on ``transitions`` to ``end`` and compared with the
+    per-clock reference (_compare). Returns (model, trace, frames)."""
+    model = RxModel(8, 32)
+    for item in pend:
+        model.set_cfg(*item)
+    trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+    return model, trace, frames
 
 
 def _receiver_alone_check(label, model, pend, trace, end, ts_of):
@@ -4165,11 +4173,8 @@ def _stop_ref_check(defer=False):
         for number, stream in _stop_ref_streams(rate):
             label = f"stop reference {rate} {number}"
             pend, transitions, end = stream.stimulus()
-            model = RxModel(8, 32)
-            for item in pend:
-                model.set_cfg(*item)
             ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
-            trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+            model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
             _receiver_alone_check(label, model, pend, trace, end, ts_of)
             assert model.starts == _lead_oracle(trace), (label, model.starts)
             placements = _start_placements(trace)
@@ -4618,11 +4623,8 @@ def _start_bit_sweep_check():
     for number, (which, stream) in enumerate(_start_bit_sweep_streams(rng)):
         label = f"start-bit sweep {which} {number}"
         pend, transitions, end = stream.stimulus()
-        model = RxModel(8, 32)
-        for item in pend:
-            model.set_cfg(*item)
         ts_of = lambda c: 7 + 3 * c  # noqa: E731  distinct value per cycle
-        trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+        model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
         if number % START_BIT_SWEEP_ALONE_EVERY == 0:
             _receiver_alone_check(label, model, pend, trace, end, ts_of)
         assert model.starts == _lead_oracle(trace), (label, model.starts)
@@ -4829,11 +4831,8 @@ def _one_pulse_check(count=ONE_PULSE_STREAMS):
     for trial in range(count):
         rate, pend, transitions, end, ticks, plan = _one_pulse_trial(rng)
         label = f"one pulse {trial} ({rate})"
-        model = RxModel(8, 32)
-        for item in pend:
-            model.set_cfg(*item)
         ts_of = lambda c: 3 + 7 * c  # noqa: E731  distinct value per cycle
-        trace, frames = _compare(label, model, pend, transitions, end, 8, ts_of)
+        model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
         _receiver_alone_check(label, model, pend, trace, end, ts_of)
         assert model.starts == _lead_oracle(trace), (label, model.starts)
         placements = _start_placements(trace)
