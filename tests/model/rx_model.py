@@ -4887,29 +4887,29 @@ def _one_pulse_check(count=ONE_PULSE_STREAMS):
     return dict(cover)
 
 
-# The customer cases of one 8x channel, ACC_W 32, 8N1, in the cycles the
+# The reported cases of one 8x channel, ACC_W 32, 8N1, in the cycles the
 # records count (the timestamp of the cycle; rx_i low in cycle c gives a
 # record stamped c): (name, baud_inc, rx_i levels from the cycle named,
 # end cycle, records (data, timestamp) sent). The channel adopts its
 # settings in cycle -3, so that its increment counts from cycle -2.
-def _customer_frame(first, bit, data):
+def _reported_frame(first, bit, data):
     """rx_i levels of an 8N1 frame sent from cycle ``first``, bits of ``bit``
     clocks rounded to the clock."""
     bits = [0] + [(data >> k) & 1 for k in range(8)] + [1]
     return [(first + round(k * bit), level) for k, level in enumerate(bits)]
 
 
-CUSTOMER_CASES = (
+REPORTED_CASES = (
     ("0x5A, a low pulse in its stop bit, 0xA5 behind it; 8.020 clocks a tick", 535_532_082,
-     _customer_frame(5, 8 * (1 << 32) / 535_532_082, 0x11) + [
+     _reported_frame(5, 8 * (1 << 32) / 535_532_082, 0x11) + [
          (968, 0), (1096, 1), (1160, 0), (1224, 1), (1353, 0), (1417, 1), (1481, 0),
          (1545, 1), (1568, 0), (1585, 1), (1609, 0), (1673, 1), (1738, 0), (1802, 1),
          (1866, 0), (1994, 1), (2058, 0), (2123, 1)],
      2800, ((0x11, 5), (0x5A, 968), (0xA5, 1609))),
     ("0x5A, a low pulse in its stop bit, 0xA5 behind it; 9.44 clocks a tick", 454_975_349,
-     _customer_frame(5, 8 * (1 << 32) / 454_975_349, 0x11)
-     + _customer_frame(941, 8 * (1 << 32) / 454_975_349, 0x5A) + [(1649, 0), (1668, 1)]
-     + _customer_frame(1696, 8 * (1 << 32) / 454_975_349, 0xA5),
+     _reported_frame(5, 8 * (1 << 32) / 454_975_349, 0x11)
+     + _reported_frame(941, 8 * (1 << 32) / 454_975_349, 0x5A) + [(1649, 0), (1668, 1)]
+     + _reported_frame(1696, 8 * (1 << 32) / 454_975_349, 0xA5),
      3000, ((0x11, 5), (0x5A, 941), (0xA5, 1696))),
     ("0x8D, a high pulse over its edge's first three tick samples; 3.300 clocks a tick",
      1_301_505_241,
@@ -4920,13 +4920,13 @@ CUSTOMER_CASES = (
       (913, 0), (988, 1)],
      1400, ((0x75, 309),)),
 )
-# Model cycle of the customer cases' cycle 0, so that the adoption comes
+# Model cycle of the reported cases' cycle 0, so that the adoption comes
 # after reset.
-CUSTOMER_OFFSET = 10
+REPORTED_OFFSET = 10
 
 
-def _customer_check():
-    """The customer cases (CUSTOMER_CASES) fed at the channel level: the
+def _reported_check():
+    """The reported cases (REPORTED_CASES) fed at the channel level: the
     ticks from the phase accumulator at their increment, the tick samples
     the cases name (rx_i two cycles before the tick), sync rx_i two cycles
     later. Both implementations agree, and the records are the frames sent,
@@ -4936,23 +4936,23 @@ def _customer_check():
     lead)] and the set cycles, in the cases' cycles."""
     from model.ot_types import ChCfg
     out = {}
-    for name, inc, levels, end, sent in CUSTOMER_CASES:
+    for name, inc, levels, end, sent in REPORTED_CASES:
         cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
-        pend = [(CUSTOMER_OFFSET - 3, cfg)]
+        pend = [(REPORTED_OFFSET - 3, cfg)]
         model = RxModel(8, 32)
         for item in pend:
             model.set_cfg(*item)
         # rx_i in cycle c is held by the first synchronizer flop from c + 1
-        transitions = [(c + 1 + CUSTOMER_OFFSET, level) for c, level in sorted(levels)]
-        _, frames = _compare(name, model, pend, transitions, end + CUSTOMER_OFFSET, 8,
-                             lambda c: c - CUSTOMER_OFFSET)
+        transitions = [(c + 1 + REPORTED_OFFSET, level) for c, level in sorted(levels)]
+        _, frames = _compare(name, model, pend, transitions, end + REPORTED_OFFSET, 8,
+                             lambda c: c - REPORTED_OFFSET)
         got = [(f.data, f.ts - TS_SYNC_LATENCY, f.parity_err, f.framing_err, f.brk)
                for f in frames]
         assert got == [(data, ts, 0, 0, 0) for data, ts in sent], (name, got)
         out[name] = dict(records=got,
-                         starts=[(c - CUSTOMER_OFFSET, lead) for c, lead in model.starts],
-                         sets=[c - CUSTOMER_OFFSET for c in model.set_cycles],
-                         false_starts=[c - CUSTOMER_OFFSET for c in model.false_starts])
+                         starts=[(c - REPORTED_OFFSET, lead) for c, lead in model.starts],
+                         sets=[c - REPORTED_OFFSET for c in model.set_cycles],
+                         false_starts=[c - REPORTED_OFFSET for c in model.false_starts])
     return out
 
 
@@ -4969,7 +4969,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     with low pulses on an idle line just before a start edge
     (_next_edge_check), then the sweeps of the 8x stop set
     (_stop_set_check) and of high pulses early in a start bit
-    (_start_pulse_check), then the customer cases (_customer_check), then
+    (_start_pulse_check), then the reported cases (_reported_check), then
     back-to-back frames with a high pulse early in each start bit and the
     examples of the stop reference tick (_stop_ref_check), then the
     seven-sample start bit's example (_seven_sample_example_check), the
@@ -5079,7 +5079,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     _self_check.start_estimate_cover = _start_estimate_check()
     _self_check.stop_set_cover = _stop_set_check()
     _self_check.start_pulse_cover = _start_pulse_check()
-    _self_check.customer = _customer_check()
+    _self_check.reported = _reported_check()
     _self_check.stop_ref_cover = _stop_ref_check(defer=defer)
     _self_check.stop_ref_example = _stop_ref_check.example
     _self_check.stop_ref_bound_example = _stop_ref_check.bound_example
@@ -5138,9 +5138,9 @@ if __name__ == "__main__":
           f"{_self_check.back_to_back_cover}, the next-edge streams: "
           f"{_self_check.next_edge_cover}, the stop-set sweep: {_self_check.stop_set_cover}, "
           f"the start-pulse sweep: {_self_check.start_pulse_cover}")
-    for name, result in _self_check.customer.items():
+    for name, result in _self_check.reported.items():
         records = [(f"{data:#04x}", ts, *flags) for data, ts, *flags in result["records"]]
-        print(f"customer case {name}: records (data, ts, parity_err, framing_err, brk) "
+        print(f"reported case {name}: records (data, ts, parity_err, framing_err, brk) "
               f"{records}; starts (cycle, lead) {result['starts']}; set cycles "
               f"{result['sets']}; false starts {result['false_starts']}")
     print(f"the stop-reference streams: {_self_check.stop_ref_cover}; the 8x runs against "
