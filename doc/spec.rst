@@ -35,6 +35,10 @@ through an AXI4 write-only master. One clock, ``clk_i``, 50 MHz; one active-low 
   cfg_i, cfg_apply_i -> ot_cfg_shadow -> each channel adopts its part at an idle point;
                                          the global part is taken at arm
 
+At OVERSAMPLE 8 each channel also holds ``ot_low_run`` (section 4.6): it
+measures the synchronized line's low runs with the tick generator's phase,
+for the receiver's long start.
+
 ``odeon_trig`` is the top: the configuration shadow, N_CH ``ot_channel``
 instances, the record packer and the shared capture path ``ot_capture_path``,
 wiring only. ``ot_capture_path`` holds the buffer, the controller and the
@@ -297,7 +301,9 @@ consecutive cycles; every unit after the generator accepts that (top rate,
 OVERSAMPLE 8 target 3 needs a tick period of two clocks or more
 (``baud_inc`` at most 2^(ACC_W-1)).
 
-The generator runs whatever ``enable`` is.
+The generator runs whatever ``enable`` is. Its accumulator is also an
+output (``phase``, the flop ``acc``), which the low-run measure reads at
+OVERSAMPLE 8 (section 4.6).
 
 4. Receive front end and receiver
 =================================
@@ -416,7 +422,9 @@ Per cycle, in each state:
 HUNT
   ``tcnt <= 0``. If ``enable`` and ``line == 0`` and this is not an adoption
   cycle (section 2.3): go to START, with ``tcnt <= 0`` at OS = 16 and
-  ``tcnt <= lead`` at OS = 8 (below). A tick in this cycle is not counted. If
+  ``tcnt <= lead`` at OS = 8 (below). A tick in this cycle is not counted.
+  At OS = 8 a **long start** (below, "Long start") also starts a frame, on
+  a high filtered line: to START, or to DATA. If
   ``enable == 0`` and ``line == 0``: go to LINE_WAIT, so that a channel
   enabled while its line is low starts its first frame on a real falling
   edge, never on the middle of a low stretch.
@@ -688,13 +696,8 @@ Margins derived from it, in ticks, for one pulse under two ticks per frame
   -3..0. A frame with a pulse in a data, parity or stop bit,
   behind a clean stop bit or one with a pulse, is therefore placed within
   the -1..0 that bit allows; a frame whose pulse lies in its start bit has
-  clean data bits. One start bit is outside these margins: where the tick
-  period is not a whole number of clocks a start bit can hold seven tick
-  samples, and a pulse on exactly its third to fifth keeps the filter from
-  flipping before data bit 0; with data bit 0 high the frame then gets no
-  start. The line alone cannot tell that
-  start bit from a low pulse on the idle line followed by a high run of
-  three tick samples and a start edge, which the placement above serves.
+  clean data bits. A start bit whose pulse keeps the filter from
+  passing its low level starts on the long start (below), placed for *Y*.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
@@ -702,6 +705,66 @@ Margins derived from it, in ticks, for one pulse under two ticks per frame
   (section 3): a pulse under two ticks then covers at most three tick
   samples. A pulse on an idle line less than three ticks before a start
   edge counts as that frame's pulse.
+
+**Long start.** The filter passes a low level only after three of its tick
+samples (section 4.2), and a high pulse under two ticks can leave a start
+bit fewer on either side of it: a start bit of seven tick samples (possible
+where the tick period is not a whole number of clocks) with the pulse on
+exactly its third to fifth keeps two low samples before the pulse and two
+after it, the count never reaches 0 and, with data bit 0 high, the filter
+does not pass that start bit at all. The pulse lasts less than two of the
+bit's eight tick periods, so one of the two low runs lasts more than three:
+it is *long* (section 4.6), which no pulse under two ticks is. The receiver
+therefore also starts a frame from a long low run that the filter has not
+passed:
+
+* ``long_seen`` (reset 0): ``long`` was 1 in a cycle since the last tick.
+  It sets in a cycle with ``long`` and no tick, and clears on every tick.
+* ``long_start`` (reset 0) sets on a tick in HUNT with ``enable`` that
+  starts no frame itself, with ``long`` or ``long_seen``, with
+  ``edge_lock`` set (section 4.4; a low run that began while the channel
+  was disabled leaves it clear, and is no start bit: see HUNT) and with
+  ``age`` below 7 or reset by this tick (so that ``age`` and ``next_age``
+  are exact after it), and clears on every other tick. In a cycle without a
+  tick it holds only through an adoption cycle in HUNT with ``enable``,
+  whose start it defers to the next cycle, and clears otherwise.
+* A cycle in HUNT with ``enable``, ``line == 1``, ``long_start`` and no
+  adoption is a **long start** if its re-qualification (below) holds. A
+  cycle with ``line == 0`` starts as above, whatever ``long_start``.
+
+On a low run that the line keeps, with the increment constant since the
+generator's last tick before the run, the filter flips no later than the
+first tick at or after the cycle in which ``long`` first holds: the run then covers three tick samples and a clock beyond them. So a long start comes
+only for a run that ended before the filter passed it, in the cycle after
+the third tick at or after the run's first clock, where a clean start bit's
+flip would come. It places the samples for *Y*, the edge the estimate
+follows, without the bounds of ``est``: with ``base`` as above,
+
+* ``base`` 5 or less: go to START with ``tcnt <= base - 2`` (``lead`` for
+  ``est = base``, wrapped as above when negative); the re-qualification
+  comes on tick Y + 6 as for any start.
+* ``base`` 6 or 7: tick Y + 6, the re-qualification's, has passed. Go to
+  DATA with ``tcnt <= base - 6`` and bit index 0 if the tick sample of tick
+  Y + 6 was 0; if it was 1, nothing starts and ``long_start`` clears. For
+  ``base`` 6 that is the arming tick's sample (``hist[0]``), after which
+  the run may have ended; for 7 it is the tick before the arming one, which
+  the long run covers (it began at least two ticks before the arming tick),
+  so only ``base`` 6 is checked.
+
+``shift`` is ``bound - base``. The start is a HUNT→START cycle for every
+other rule that names one (the timestamp of section 4.4, ``stale``, the idle
+count and the gap flag).
+
+Which edge *Y* is: where the long run began on the start edge (the low run
+before the pulse is long, as it always is at tick periods of three clocks or
+more), its third tick is A + 2 and ``base`` is 2, the timing of a clean
+start. Where the low run before the pulse is not long, the run after it is
+(it lasts more than three tick periods): it began at the pulse's end, the
+pulse covered the start bit's third to fifth tick samples, and for a start
+edge after the stop bit the long start comes after tick A + 7 with ``base``
+7; the re-qualification sample A + 6 lies in that run. Behind a low pulse in
+the previous frame's stop bit (the first row above) *Y* is *B*, the frame's
+own start edge.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,
@@ -718,8 +781,14 @@ receiver loads its frame register and raises ``frame_valid`` (section 4.5).
 **Idle gap.** ``idle_ticks`` (12 bits, saturating at 4095, reset 0) counts
 ticks spent in HUNT with ``line == 1`` and clears on the HUNT→START cycle. On
 that cycle the frame's ``gap`` flag is latched as
-``idle_gap != 0 && idle_ticks >= idle_gap * OS``. A false start also clears the
-count (the line was not idle). Idle time starts counting on the return to
+``idle_gap != 0 && idle_ticks >= idle_gap * OS``. At OS = 8 a start that
+comes more than two ticks after its start edge's first tick (``age`` above
+2: a flip delayed by a pulse in the start bit, or a long start) latches
+``gap_early`` instead: the same condition as it stood in the cycle after
+the tick that made ``age`` 2 (``gap_early``, reset 0, loads it in every such
+cycle, in every state), where a clean start bit's flip would have come, so
+that the start bit's ticks before a late start do not count as idle. A
+false start also clears the count (the line was not idle). Idle time starts counting on the return to
 HUNT (at OS = 8 the cycle after the last stop decision).
 
 4.4 Start-edge timestamp
@@ -749,7 +818,7 @@ high long enough for the filter to pass it. In every receiver state:
   and on one in a completion cycle that sets the filter (that load locks
   it again).
 
-On the HUNT→START cycle the edge register is copied into the frame's
+On the HUNT→START cycle (or a long start, section 4.3) the edge register is copied into the frame's
 timestamp. So a pulse shorter than two ticks inside the start bit, which
 never flips the filter, never moves the timestamp either; later edges (a
 glitch inside the frame) never move it; and a real start edge that falls
@@ -817,6 +886,35 @@ so it is 0 in the strobe cycle itself, 1 from the next cycle while a
 captured two-stop frame waits for its second stop sample and while a
 completed captured frame waits for the packer, and 0 again in the cycle
 after the packer's grant (or after a ``ts_clear`` cycle).
+
+4.6 Low-run measure (``ot_low_run``)
+------------------------------------
+
+At OVERSAMPLE = 8 each channel measures the present low run of ``sync``
+against two tick periods, for the long start of section 4.3. In a cycle n
+with ``sync == 0``, let n0 be the run's first cycle (``sync`` 0 in n0..n, 1 in
+n0 - 1). Then::
+
+    long = (n - n0) * baud_inc >= 2^(ACC_W+1)
+
+that is, the run's clock samples span at least two tick periods P. A pulse
+under two ticks covers at most ``ceil(2P)`` clock samples (section 4.2), so
+for it n - n0 < 2P and ``long`` is never 1. The measure needs no clock
+counter: with K the ticks in cycles n0 + 1 .. n, section 3 gives
+``(n - n0) * baud_inc = K * 2^ACC_W + acc(n) - acc(n0)``, so::
+
+    long = (K >= 3) or (K == 2 and acc(n) >= acc(n0))
+
+exactly, at every increment. Registers (reset values in brackets):
+``prev`` (1), ``sync`` one cycle earlier; ``run_acc`` (ACC_W bits, 0),
+loaded with ``phase`` (``acc``) in a cycle with ``sync == 0`` and ``prev ==
+1``; ``run_ticks`` (2 bits, 0), loaded with 0 in that cycle and in every
+later cycle of the run with ``min(run_ticks + tick, 3)``. In a cycle with
+``sync == 0`` and ``prev == 0``, K is ``min(run_ticks + tick, 3)``; ``long``
+is 0 in every other cycle. ``long`` is combinational from flops and ``sync``,
+``tick`` and ``phase``. The identity holds for a constant increment; settings
+change only at idle points (section 2.3), and a run across a change is
+measured with the mixed increments.
 
 5. Trigger
 ==========
@@ -1519,7 +1617,7 @@ and 32 (the default) at ITEM_MAX 1, PRE_DEPTH 1 at ITEM_MAX 1 with DEPTH 16
 (above 2 x PRE_DEPTH, as the capture path sizes it for eight lanes; task
 ``prove_depth``, every ring row but the item rows by PDR), and for items
 PRE_DEPTH 4 at ITEM_MAX 3 and 4 and PRE_DEPTH 2 at ITEM_MAX 2; channel
-OVERSAMPLE 8, ACC_W 16;
+OVERSAMPLE 8, ACC_W 16; low-run measure ACC_W 8;
 controller N_CH 2.
 The proofs hold for these values only. They are taken as representative
 because the logic under proof has no branch on a parameter value: parameters
@@ -1681,6 +1779,12 @@ property                      unit           proof         meaning; RTL assertio
                                                            set cycle's tick sampled 0; ``a_set_high``
 ``p_set_output_unchanged``    glitch filter  PDR           a set leaves the output of its own cycle as the
                                                            state gave it
+``p_low_long_exact``          low-run        PDR           ``long_o`` is 1 exactly when the present low run
+                              measure                      has lasted (n - n0) clocks with (n - n0) x
+                                                           ``baud_inc`` at least 2^(ACC_W+1), against a
+                                                           wide reference sum; ``a_long_exact``
+``p_low_long_holds``          low-run        PDR           once 1, ``long_o`` stays 1 while the line stays
+                              measure                      low; ``a_long_holds``
 ============================= ============== ============= ==================================================
 
 The glitch-filter wrapper constrains its input to one pulse against the
@@ -1697,6 +1801,19 @@ as well. Its cover task reaches a two-sample pulse, a flip abandoned after a
 pulse of exactly three tick samples, a flip completed through
 ``flip_wait``, a flip by a pulse that starts off a tick, a set from the low
 level and in a waiting flip, and a pulse after a set.
+
+The low-run wrapper instantiates the tick generator with it at ACC_W 8 and a
+free increment held constant after reset, with a free line, and compares
+``long_o`` with a reference that adds the increment once per clock of the run
+after its first, in a register wide enough not to wrap, and holds a flag once
+that sum reaches 2^(ACC_W+1) (PDR did not finish within five minutes against
+a clock count times the increment, which needs a multiplier). A second task
+(``prove_ref``, k-induction, lemmas ``h_ref_*``) proves that sum equal to the
+run's clock count, saturated at 2^(ACC_W+1), times the increment. Its cover
+task reaches ``long`` through the phase compare (K 2) and through K 3, and a
+run that ends one clock before it. In simulation ``a_long_exact`` checks the
+same sum from the phase's steps, with ``a_tick_is_carry`` the tick
+generator's side of the identity.
 
 11. Targets and how they are measured
 =====================================
@@ -1741,7 +1858,13 @@ and burst length below. Widths in brackets; one bit where none is given.
   entry read in the cycle of ``rd_en_i``, held until the next read).
 
 ``ot_tick_gen #(ACC_W = 24)``
-  in ``baud_inc_i[ACC_W]``; out ``tick_o``.
+  in ``baud_inc_i[ACC_W]``; out ``tick_o``, ``phase_o[ACC_W]`` (``acc``,
+  a flop).
+
+``ot_low_run #(ACC_W = 24)``
+  in ``tick_i``, ``phase_i[ACC_W]`` (the tick generator's ``phase_o``),
+  ``line_i`` (synchronized); out ``long_o`` (``long`` of section 4.6,
+  combinational).
 
 ``ot_glitch_filter``
   in ``tick_i``, ``line_i`` (synchronized), ``set_i`` (the receiver's
@@ -1756,6 +1879,8 @@ and burst length below. Widths in brackets; one bit where none is given.
   ``fire``, same cycle as ``strobe_o``: the frame's ``trigger`` field),
   ``capture_i`` (the controller's ``capture``: the frame's ``capt`` bit at
   its strobe), ``adopt_i`` (an adoption in this cycle: no start),
+  ``low_long_i`` (the low-run measure's ``long_o`` at OVERSAMPLE 8, for the
+  long start; unused at 16),
   ``frame_ready_i``;
   out ``filt_set_o`` (at OVERSAMPLE 8, a frame completion with ``s == 1``
   on a low filtered line, section 4.3, STOP1; 0 at 16), ``idle_o`` (HUNT,
@@ -1964,6 +2089,16 @@ cp_rx_vote_after             at OVERSAMPLE 8, a sample whose run of three votes
 cp_rx_edge_tick_high         at OVERSAMPLE 8, a start whose edge's first tick
                              samples high (a high pulse over it): ``age``
                              counts from that tick
+cp_rx_long_start             at OVERSAMPLE 8, a long start to START (``base``
+                             2: a seven-sample start bit with a high pulse on
+                             its third to fifth tick samples), one to DATA
+                             (``base`` 6 or 7), and one refused by its
+                             re-qualification sample
+cp_rx_long_adopt             at OVERSAMPLE 8, ``long_start`` held through an
+                             adoption cycle
+cp_low_run_long              ``long`` reached with K == 2 (the phase compare)
+                             and with K == 3, and a run that ends one clock
+                             short of it
 cp_match_len_1_4             pattern lengths 1 to 4 with masks
 cp_match_overlap             overlapping occurrences
 cp_match_clear               history cleared by an error, a break, a changing
