@@ -10,6 +10,7 @@
 ../common/ot_capture_path.sv
 ot_uart_pkg.sv
 ot_tick_gen.sv
+ot_low_run.sv
 ot_glitch_filter.sv
 ot_uart_rx.sv
 ot_trig_match.sv

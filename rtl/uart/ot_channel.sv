@@ -74,6 +74,11 @@ module ot_channel
 
   logic                sync_line;
   logic                tick;
+  // The tick generator's accumulator, read only by the 8x low-run measure.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [ACC_W-1:0] phase;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                low_long;  // at 8x: the present low run of sync_line is long
   logic                filt_line;
   logic                rx_filt_set;  // the receiver sets the filter high
   logic                rx_idle;
@@ -124,7 +129,8 @@ module ot_channel
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .baud_inc_i(active_cfg_q.baud_inc[ACC_W-1:0]),
-      .tick_o    (tick)
+      .tick_o    (tick),
+      .phase_o   (phase)
   );
 
   ot_glitch_filter u_glitch_filter (
@@ -135,6 +141,25 @@ module ot_channel
       .set_i (rx_filt_set),
       .line_o(filt_line)
   );
+
+  // At 8x the receiver also starts a frame from a low run too long for a
+  // pulse under two ticks that the filter has not passed (a start bit of
+  // seven tick samples with a pulse on its middle three); at 16x a start bit
+  // leaves the filter room for any such pulse.
+  if (OVERSAMPLE == 8) begin : g_low_run
+    ot_low_run #(
+        .ACC_W(ACC_W)
+    ) u_low_run (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .tick_i (tick),
+        .phase_i(phase),
+        .line_i (sync_line),
+        .long_o (low_long)
+    );
+  end else begin : g_no_low_run
+    assign low_long = 1'b0;
+  end
 
   // ---------------------------------------------------------- receiver
   ot_uart_rx #(
@@ -151,6 +176,7 @@ module ot_channel
       .hit_i        (rx_hit),
       .capture_i    (capture_i),
       .adopt_i      (adopt_change),
+      .low_long_i   (low_long),
       .frame_ready_i(frame_ready_i),
       .filt_set_o   (rx_filt_set),
       .idle_o       (rx_idle),

@@ -9,7 +9,10 @@ module ot_tick_gen #(
     input  logic             clk_i,
     input  logic             rst_ni,
     input  logic [ACC_W-1:0] baud_inc_i,
-    output logic             tick_o
+    output logic             tick_o,
+    // The accumulator itself, for a measure of time in tick periods finer
+    // than the tick.
+    output logic [ACC_W-1:0] phase_o
 );
 
   logic [ACC_W-1:0] acc_q;
@@ -31,7 +34,8 @@ module ot_tick_gen #(
     end
   end
 
-  assign tick_o = tick_q;
+  assign tick_o  = tick_q;
+  assign phase_o = acc_q;
 
 `ifndef SYNTHESIS
   initial begin
