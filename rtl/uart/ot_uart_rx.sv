@@ -2,7 +2,8 @@
 // mid-bit data, parity and stop sampling on the oversample tick (at 8x a
 // majority vote of the synchronized line, timed from an estimate of the start
 // edge, its stop decisions one clock after their tick, a stop bit it reads
-// high setting the filter), break and idle-gap detection, the start-edge
+// high setting the filter, a low run too long for a glitch starting a frame
+// the filter has not passed), break and idle-gap detection, the start-edge
 // timestamp, and a one-entry frame register.
 `include "ot_assert.svh"
 
@@ -27,6 +28,11 @@ module ot_uart_rx
     input  logic                hit_i,
     input  logic                capture_i,
     input  logic                adopt_i,
+    // At 8x: the present low run of sync_i is too long for a pulse under two
+    // ticks (the channel's low-run measure); unused at 16x.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                low_long_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                frame_ready_i,
     output logic                filt_set_o,
     output logic                idle_o,
@@ -103,6 +109,10 @@ module ot_uart_rx
   logic                    samp_val;  // the sample value of the current tick
   logic                    samp_late;  // at 8x: the next clock sample decides this vote
   logic      [  TcntW-1:0] start_tcnt;  // tcnt loaded on the HUNT->START cycle
+  logic                    long_ready;  // at 8x: a long start may come in this cycle
+  logic                    start_data;  // at 8x: this start is a long one straight to DATA
+  logic                    gap_cond;  // the idle-gap condition of the present count
+  logic                    gap_at_start;  // the gap flag a start in this cycle latches
   logic                    tick_bit_last;
   logic                    tick_half_last;
   logic                    tick_last;
@@ -194,6 +204,9 @@ module ot_uart_rx
     localparam logic [VoteW-1:0] VoteMinority = VoteW'(Votes) - VoteMajority;
     // The samples lie at most LateMax ticks after the bound edge.
     localparam int unsigned ShiftW = 2;
+    // A long start placed for an edge this many ticks back has passed its
+    // re-qualification tick and goes straight to DATA.
+    localparam logic [AgeW-1:0] RequalAge = AgeW'(OVERSAMPLE / 2 + FilterDelay);
 
     logic [    HistW-1:0] hist_q;  // previous tick samples, [0] newest
     logic [    HistW-1:0] phist_q;  // the clock sample before each of them
@@ -234,6 +247,13 @@ module ot_uart_rx
     logic                 in_frame;  // a frame past its start bit
     logic                 edge_in_frame_q;  // the start edge came before the stop reference
     logic                 edge_at_stop_q;  // it came on that tick or the tick after it
+    logic [     AgeW-1:0] place_age;  // the edge age a start in this cycle is placed for
+    logic                 long_seen_q;  // the low run was long in a cycle since the last tick
+    logic                 long_start_q;  // armed on the last tick: a long start may come
+    logic                 long_start_d;
+    logic                 long_arm;
+    logic                 long_refused;  // a long start to DATA whose start bit sampled high
+    logic                 gap_early_q;  // the gap condition where a clean flip would come
 
     // The raw start edge is the one the edge register takes (a falling edge
     // after a high run the filter passes); the age counts from its first
@@ -278,7 +298,7 @@ module ot_uart_rx
         ((state_q == RX_STOP2) || ((state_q == RX_STOP1) && !cfg_i.two_stop));
     assign in_frame = ((state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
                        (state_q == RX_STOP2)) && !ref_passed_q;
-    assign ref_shift_d = ShiftW'(bound_age - est_age);
+    assign ref_shift_d = ShiftW'(bound_age - place_age);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -446,14 +466,71 @@ module ot_uart_rx
     // start edge flips it like any other.
     assign stop_set = stop_end && stop_val && !line_i;
 
+    // ------------------------------------------------------- long start
+    // The filter passes a low level after three of its tick samples; a high
+    // pulse under two ticks on the middle three of a seven-sample start bit
+    // leaves two on either side, and with data bit 0 high the filter never
+    // passes that start bit. One of its two low runs then lasts over three
+    // tick periods, which the low-run measure calls long and no pulse under
+    // two ticks is. On a run the line keeps, the filter flips no later than
+    // the first tick after the run turns long, so a start armed on that
+    // tick comes, in the next cycle on a still-high filtered line, only for
+    // a run that ended first. It is placed for the followed edge without the
+    // flip's bounds: the run, not the flip, proves the start bit. The arm
+    // needs the ages exact after its tick and the edge register locked: a
+    // low run that began while the channel was disabled left it unlocked,
+    // and is no start bit. The arm survives an adoption cycle.
+    assign long_arm = tick_i && (state_q == RX_HUNT) && cfg_i.enable && !start_detect &&
+        edge_lock_q && (low_long_i || long_seen_q) && (raw_edge || (age_q != AgeMax));
+    assign long_start_d = tick_i ? long_arm :
+                          (long_start_q && (state_q == RX_HUNT) && cfg_i.enable && adopt_i);
+    // A start on a high filtered line can only be a long start.
+    assign place_age = line_i ? base_age : est_age;
+    assign start_data = line_i && (base_age >= RequalAge);
+    // Past its re-qualification tick, the start bit's own sample at Y + 6
+    // must have been low. For an edge seven ticks back that is the tick
+    // before the arming one, which the long run itself covers; for six it
+    // is the arming tick, after which the run may have ended.
+    assign long_refused = (base_age == RequalAge) && hist_q[0];
+    assign long_ready = long_start_q && !long_refused;
+    // A start later than a clean start bit's flip (delayed by a pulse in
+    // the start bit, or a long start) takes the gap flag as it stood after
+    // the start edge's third tick, so that the start bit's ticks before it
+    // do not count as idle. It is loaded in every state: a start edge in
+    // the previous frame's stop bit has its third tick there, where the
+    // count is still 0 from that frame's start.
+    assign gap_at_start = (age_q > FilterDelay) ? gap_early_q : gap_cond;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        long_seen_q  <= 1'b0;
+        long_start_q <= 1'b0;
+        gap_early_q  <= 1'b0;
+      end else begin
+        long_seen_q  <= !tick_i && (long_seen_q || low_long_i);
+        long_start_q <= long_start_d;
+        if (tick_prev_q && (age_q == FilterDelay)) begin
+          gap_early_q <= gap_cond;
+        end
+      end
+    end
+
     // The flip takes three low tick samples after a high run the filter
     // passes, so on a clean line the age is at least FilterDelay. A low
     // pulse before the edge leaves the filter short, and the first start edge
     // after an enable is taken whatever the filter had counted before it: a
     // start can then come at an estimate age of 0 or 1, and a negative lead
-    // places the samples for that edge.
-    assign start_tcnt = (est_age >= FilterDelay) ? (est_age - FilterDelay) :
-                        (TcntLeadWrap + est_age);
+    // places the samples for that edge. A long start to DATA counts the
+    // ticks after the re-qualification tick.
+    always_comb begin
+      if (start_data) begin
+        start_tcnt = base_age - RequalAge;
+      end else if (place_age >= FilterDelay) begin
+        start_tcnt = place_age - FilterDelay;
+      end else begin
+        start_tcnt = TcntLeadWrap + place_age;
+      end
+    end
 
 `ifndef SYNTHESIS
     // The next age restarts with the age, so it is never older.
@@ -462,6 +539,7 @@ module ot_uart_rx
     `OT_ASSERT(a_edge_place_one, !(edge_in_frame_q && edge_at_stop_q))
     `OT_ASSERT(a_est_age_range, est_age <= EstMax && est_age <= base_age)
     `OT_ASSERT(a_ref_shift_range, bound_age - est_age <= LateMax)
+    `OT_ASSERT(a_place_shift_range, place_age <= bound_age && bound_age - place_age <= LateMax)
     // The stop reference comes once per frame, on or before its last stop sample tick.
     `OT_ASSERT(
         a_ref_before_stop,
@@ -495,15 +573,28 @@ module ot_uart_rx
     `OT_ASSERT(a_stop_due_state,
                stop_due_q |-> tcnt_q == '0 && (state_q == RX_STOP1 || state_q == RX_STOP2))
     `OT_ASSERT(a_stop_due_no_tick_event, stop_due_q |-> !stop_tick)
+    // A start on a high filtered line is a long start armed on the last
+    // tick, or held over an adoption cycle since; to DATA only past its
+    // re-qualification tick, with that tick's sample low.
+    `OT_ASSERT(a_long_start_armed, start_detect && line_i |-> long_start_q)
+    `OT_ASSERT(a_long_start_held, long_start_q && !$past(tick_i) |-> $past(long_start_q && adopt_i))
+    `OT_ASSERT(a_long_data_requal,
+               start_detect && start_data |->
+               !((base_age == RequalAge) ? hist_q[0] : hist_q[1]) && start_tcnt <= 1)
+    `OT_ASSERT(a_long_seen_clears, tick_i |=> !long_seen_q)
 `endif
   end else begin : g_line
-    assign samp_val   = line_i;
-    assign samp_late  = 1'b0;
-    assign start_tcnt = '0;
-    assign stop_due   = stop_tick;
-    assign stop_val   = samp_val;
+    assign samp_val     = line_i;
+    assign samp_late    = 1'b0;
+    assign start_tcnt   = '0;
+    assign stop_due     = stop_tick;
+    assign stop_val     = samp_val;
     // The stop sample is the filtered line itself.
-    assign stop_set   = 1'b0;
+    assign stop_set     = 1'b0;
+    // The start bit leaves the filter room for any pulse under two ticks.
+    assign long_ready   = 1'b0;
+    assign start_data   = 1'b0;
+    assign gap_at_start = gap_cond;
 
 `ifndef SYNTHESIS
     `OT_ASSERT(a_tcnt_start, state_q == RX_START |-> tcnt_q <= TcntHalfLast)
@@ -514,7 +605,7 @@ module ot_uart_rx
   assign tick_half_last = tick_i && (tcnt_q == TcntHalfLast);
   // An adoption cycle starts no frame, so a frame starts and ends under one
   // set of settings; a line still low in the next cycle starts it then.
-  assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !line_i && !adopt_i;
+  assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !adopt_i && (!line_i || long_ready);
   assign requal_sample = (state_q == RX_START) && tick_half_last;
   // A re-qualification left to the next clock sample goes on to DATA and
   // turns into a false start there if that sample is high.
@@ -571,7 +662,7 @@ module ot_uart_rx
       // middle of a low stretch.
       RX_HUNT: begin
         if (start_detect) begin
-          state_d = RX_START;
+          state_d = start_data ? RX_DATA : RX_START;
         end else if (!cfg_i.enable && !line_i) begin
           state_d = RX_LINE_WAIT;
         end
@@ -796,6 +887,8 @@ module ot_uart_rx
   // ------------------------------------------------------------- idle gap
   // Ticks of high line in HUNT, saturating; the line was not idle across a
   // start, false or not.
+  assign gap_cond = (cfg_i.idle_gap != '0) && (idle_ticks_q >= idle_thresh);
+
   always_comb begin
     idle_ticks_d = idle_ticks_q;
     if (start_detect || false_start) begin
@@ -812,7 +905,7 @@ module ot_uart_rx
     end else begin
       idle_ticks_q <= idle_ticks_d;
       if (start_detect) begin
-        gap_q <= (cfg_i.idle_gap != '0) && (idle_ticks_q >= idle_thresh);
+        gap_q <= gap_at_start;
       end
     end
   end
