@@ -1,8 +1,9 @@
-"""Cycle-exact reference model of the tick generator, glitch filter and receiver,
-alone and chained as in one ot_channel (spec sections 2.3, 3, 4), written from
-the specification, frames across an arm (ts_clear, spec 4.4), the frame
-register (spec 4.5), the capture bit and the in-flight flag (spec 7.3)
-included. It steps on ticks, line events and clears, never per clock. Cycle
+"""Cycle-exact reference model of the tick generator, glitch filter, low-run
+measure and receiver, alone and chained as in one ot_channel (spec sections
+2.3, 3, 4), written from the specification, frames across an arm (ts_clear,
+spec 4.4), the frame register (spec 4.5), the capture bit and the in-flight
+flag (spec 7.3) included. It steps on ticks, line events and clears, never
+per clock (the low-run measure and tick_gen_trace aside). Cycle
 k is the period that begins with the k-th rising edge after reset release.
 ACC_W is a parameter of the channel model (16..32).
 """
@@ -49,6 +50,9 @@ SHIFT_MAX = LATE_MAX
 # self-check's comparisons only.
 STOP_REF_RULES = {True: "bound", "bound": "bound", "base": "base", False: None, None: None}
 EST_MAX = AGE_MAX - LATE_MAX
+# The 8x long start (spec 4.3): one placed for an edge this many ticks back
+# or more has passed its re-qualification tick (Y + 6) and goes to DATA.
+REQUAL_AGE = 8 // 2 + FILTER_DELAY
 LEAD_MIN, LEAD_MAX = -FILTER_DELAY, EST_MAX - FILTER_DELAY
 FILTER_MAX = 3
 NEVER = float("inf")
@@ -189,6 +193,97 @@ def tick_cycles(inc_schedule, end_cycle, acc_w=ACC_W):
         acc.set_inc(change_cycle, inc)
         decided = change_cycle
     return ticks
+
+
+def tick_gen_trace(inc_schedule, end_cycle, acc_w=ACC_W):
+    """ot_tick_gen clock by clock: (tick cycles, phase per cycle) below
+    ``end_cycle``, phase[c] the flop ``acc`` in cycle c (``phase_o``, spec 3).
+    inc_schedule as for tick_cycles (an entry at cycle -1 sets the value seen
+    by edge 0); the ticks are tick_cycles'."""
+    modulus = 1 << acc_w
+    changes = dict(sorted(inc_schedule))
+    inc = changes.pop(-1, 0) if changes and min(changes) <= -1 else 0
+    changes = {c: v for c, v in changes.items() if c >= 0}
+    acc, ticks, phase = 0, [], []
+    for cycle in range(end_cycle):
+        # the flop in this cycle: last cycle's value plus last cycle's increment
+        total = acc + (inc % modulus)
+        acc = total % modulus
+        if total >> acc_w:
+            ticks.append(cycle)
+        phase.append(acc)
+        inc = changes.get(cycle, inc)
+    return ticks, phase
+
+
+# The low-run measure (spec 4.6, ot_low_run): run_ticks saturates here, where
+# a run is long whatever the phase; with LOW_RUN_PHASE_TICKS ticks it is long
+# once the phase is back where the run began.
+LOW_RUN_TICKS_MAX, LOW_RUN_PHASE_TICKS = 3, 2
+
+
+class LowRun:
+    """ot_low_run's flops (spec 4.6): ``prev`` (sync one cycle earlier),
+    ``run_acc`` (the phase in the run's first cycle) and ``run_ticks`` (the
+    ticks after that cycle, before the present one, saturating at 3). In a
+    cycle n with sync 0 after a cycle with sync 0, K = min(run_ticks + tick,
+    3) counts the ticks in n0 + 1 .. n, and (n - n0) * baud_inc = K * 2^ACC_W
+    + acc(n) - acc(n0) (spec 3), so the run has lasted two tick periods
+    exactly when K is 3, or K is 2 and the phase is back at or past run_acc.
+
+    Use: ``step(sync, tick, phase)`` once per cycle in order (or only in the
+    cycles in which sync falls, a tick comes or long is wanted, with
+    ``prev``, the sync of the cycle before, given: the flops change only
+    there); returns long_o of that cycle, before the cycle's update."""
+
+    def __init__(self):
+        self.prev, self.run_acc, self.run_ticks = 1, 0, 0
+
+    def long(self, sync, tick, phase):
+        """long_o in a cycle with inputs sync, tick and phase (combinational)."""
+        if sync or self.prev:
+            return 0
+        count = min(self.run_ticks + tick, LOW_RUN_TICKS_MAX)
+        return int(count == LOW_RUN_TICKS_MAX
+                   or (count == LOW_RUN_PHASE_TICKS and phase >= self.run_acc))
+
+    def step(self, sync, tick, phase, prev=None):
+        if prev is not None:
+            self.prev = prev
+        out = self.long(sync, tick, phase)
+        if not sync and self.prev:
+            self.run_acc, self.run_ticks = phase, 0
+        elif not sync:
+            self.run_ticks = min(self.run_ticks + tick, LOW_RUN_TICKS_MAX)
+        self.prev = sync
+        return out
+
+
+def low_run_cycles(sync, ticks, phase):
+    """The cycles with long_o 1 (spec 4.6) for one run of ot_low_run: ``sync``
+    the synchronized line per cycle from cycle 0, ``ticks`` the tick cycles,
+    ``phase`` the tick generator's accumulator per cycle (a sequence, or a
+    function of the cycle)."""
+    tick_set = set(ticks)
+    phase_at = phase if callable(phase) else phase.__getitem__
+    measure = LowRun()
+    return [cycle for cycle, level in enumerate(sync)
+            if measure.step(level, int(cycle in tick_set), phase_at(cycle))]
+
+
+def low_run_transitions(sync_transitions, ticks, phase, end_cycle):
+    """long_o as (cycle, level) transitions (normalize), for UartRxModel's
+    low_long_i: sync given as transitions (sync 1 before the first), ticks
+    and phase as for low_run_cycles, cycles below ``end_cycle``."""
+    levels = Levels(sync_transitions)
+    cycles = low_run_cycles([levels.at(c) for c in range(end_cycle)], ticks, phase)
+    out = []
+    for cycle in cycles:
+        if not out or out[-1][0] != cycle:
+            out += [(cycle, 1), (cycle + 1, 0)]
+        else:
+            out[-1] = (cycle + 1, 0)
+    return normalize(out, 0)
 
 
 class GlitchFilter:
@@ -399,6 +494,13 @@ class _RxEngine:
         self.set_cycles = []
         self.stop_sets = self.set_cycles
         self.stop_high_line_low = self.set_cycles
+        # The 8x long start (spec 4.3 "Long start", 4.6): the ticks that arm
+        # long_start, the long starts (cycle, base, START or DATA) and the
+        # cycles that refused one (base 6 with the tick sample of Y + 6, the
+        # arming tick's, high).
+        self.long_arms = []
+        self.long_starts = []
+        self.long_refused = []
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
         self.adopt_changed = []     # per adoption: the settings changed
@@ -407,14 +509,16 @@ class _RxEngine:
     # ------------------------------------------------------------- the loop
     def run(self, end_cycle, ticks=None, line=None, sync=None, cfg_schedule=None,
             pending=None, hit_at=None, hit_of=None, acc=None, ts_clear=(), adopt_at=(),
-            capture_at=None, fire_at=None):
+            capture_at=None, fire_at=None, low_long=None):
         """Exactly one of (ticks, acc) and one of (line, filter from sync);
         exactly one of (cfg_schedule, pending). ts_clear: every cycle in which
         ts_clear_i is high (three per arm at the top level, spec 4.4).
         adopt_at: cycles with adopt_i high (receiver alone; the channel
         computes its own adoptions from ``pending``). capture_at(cycle): the
         controller's capture signal (None: 0); fire_at(cycle): its fire flop,
-        which gates the hit into the frame's trigger field (None: 1)."""
+        which gates the hit into the frame's trigger field (None: 1).
+        low_long: Levels of low_long_i (receiver alone); with ``acc`` the
+        channel's low-run measure gives it (spec 4.6); with neither it is 0."""
         adopt_in = set(adopt_at)
         adopt_list = sorted(adopt_in)
         clear_list = sorted(set(ts_clear))
@@ -468,6 +572,13 @@ class _RxEngine:
         # run began on a clock before its first tick sample, and the lock a
         # load sets until the line has passed the filter high again.
         high_ticks, high_early, edge_lock = HIGH_TICKS_MAX, 1, 0
+        # 8x long start (spec 4.3, 4.6): the channel's low-run measure (with
+        # ``acc``), long_seen (long in a cycle since the last tick),
+        # long_start (armed on a tick in HUNT); the 8x idle gap: gap_early
+        # (the gap condition in the cycle after the tick that made age 2, in
+        # every state) and gap_due (this cycle is that cycle).
+        measure = LowRun() if acc is not None and self.os == 8 else None
+        long_seen, long_start, gap_early, gap_due = False, False, False, False
         frame = None
         last_adopt = -1
         if cfg_schedule is not None:
@@ -536,6 +647,22 @@ class _RxEngine:
             tick = cycle == next_tick
             sync_now = sync_levels.at(cycle)
             line_now = filt.output(sync_now) if line_levels is None else line_levels.at(cycle)
+            # -- low_long_i (spec 4.6): the channel's measure, stepped in every
+            # cycle this loop looks at (each fall of sync and each tick among
+            # them, where its flops change), or the input given
+            long_now = 0
+            sync_fall = fall_index < len(sync_falls) and sync_falls[fall_index] == cycle
+            if measure is not None:
+                if sync_now:
+                    measure.prev = 1        # no run: long 0, only prev moves
+                else:
+                    # every fall of sync is looked at: prev is 1 only there
+                    long_now = measure.step(0, int(tick), acc.acc_at(cycle), int(sync_fall))
+            elif low_long is not None and self.os == 8:
+                long_now = low_long.at(cycle)
+            # the idle count of this cycle, whose gap condition a start
+            # latches and gap_early loads (spec 4.3, "Idle gap")
+            idle_flop = idle_ticks
             # -- sample value (spec 4.3): the filtered line at 16x; at 8x the
             # vote of this cycle's synchronized line and the four tick
             # samples before it
@@ -564,7 +691,6 @@ class _RxEngine:
                 late_fix = None
             # -- the stop sample of the last tick, at 8x decided in this cycle
             stop_now, stop_due = stop_due, None
-            sync_fall = fall_index < len(sync_falls) and sync_falls[fall_index] == cycle
             if sync_fall:
                 fall_index += 1
             clear = cycle in clear_set
@@ -581,6 +707,7 @@ class _RxEngine:
                     holds_start = adopting and not same
 
             new_state = state
+            started = False
             # the frame's stop reference tick S (spec 4.3): the tick of its
             # last stop bit (the first stop's with one stop bit, the
             # second's with two) on which tcnt == OS-1 - shift, its last stop
@@ -670,42 +797,71 @@ class _RxEngine:
                 if tick and line_now == 1:
                     idle_ticks = min(idle_ticks + 1, IDLE_TICKS_MAX)
                 tcnt = 0
+                start_kind = None
                 if not cur_cfg.enable and line_now == 0:
                     # a channel enabled while its line is low starts on a real edge
                     new_state = LINE_WAIT
                 elif cur_cfg.enable and line_now == 0 and not holds_start:
+                    start_kind = "flip"
+                elif self.os == 8 and cur_cfg.enable and long_start and not holds_start:
+                    # a long start on a high filtered line (spec 4.3): placed
+                    # for Y (base); past tick Y + 6 only if its tick sample
+                    # was low, which for base 6 is the arming tick's (hist[0])
+                    # and for base 7 lies in the long run itself
+                    base = start_placement(age, next_age, edge_in_frame, edge_at_stop,
+                                           stop_gap)[0]
+                    if base != REQUAL_AGE or hist[0] == 0:
+                        start_kind = "long"
+                    else:
+                        self.long_refused.append(cycle)
+                if start_kind is not None:
+                    started = True
                     frame = RxFrame(start_cycle=cycle, ts=edge_reg, edge_cycle=edge_cycle,
                                     cfg=cur_cfg)
                     if edge_stale >= 0 or clear:
                         frame.dropped = 1
                         frame.drop_cycle = edge_stale if edge_stale >= 0 else cycle
-                    frame.gap = int(cur_cfg.idle_gap != 0
-                                    and idle_ticks >= cur_cfg.idle_gap * self.os)
-                    idle_ticks = 0
-                    data = 0
-                    new_state = START
                     # samples placed for the edge the start edge's place
                     # picks, moved towards the flip from one long before
                     # it, but no more than two ticks past the bound (spec
-                    # 4.3)
+                    # 4.3); a long start places them for that edge itself
                     base, bound, est = start_placement(age, next_age, edge_in_frame,
                                                        edge_at_stop, stop_gap)
-                    lead = est - FILTER_DELAY if self.os == 8 else 0
+                    place = base if start_kind == "long" else est
+                    # an 8x start later than a clean start bit's flip (age
+                    # above 2: a flip delayed by a pulse in the start bit, or
+                    # a long start) takes the gap flag where that flip would
+                    # have come
+                    late_start = self.os == 8 and age > FILTER_DELAY
+                    frame.gap = int(gap_early if late_start else (
+                        cur_cfg.idle_gap != 0 and idle_flop >= cur_cfg.idle_gap * self.os))
+                    idle_ticks = 0
+                    data = 0
+                    new_state = START
+                    lead = place - FILTER_DELAY if self.os == 8 else 0
                     self.starts.append((cycle, lead))
                     if self.os == 8:
                         # the frame's S is its last stop sample tick for
                         # the frame placed at its bound edge
-                        shift, stop_passed = bound - est, False
+                        shift, stop_passed = bound - place, False
                         assert 0 <= shift <= SHIFT_MAX, f"8x shift {shift} in cycle {cycle}"
                         if self.stop_ref == "base":
-                            shift = base - est
+                            shift = base - place
                         elif self.stop_ref is None:
                             shift = 0
                         self.shifts.append((cycle, shift))
-                        # a negative lead starts tcnt a full bit count short
-                        assert LEAD_MIN <= lead <= LEAD_MAX, \
-                            f"8x lead {lead} in the HUNT->START cycle {cycle}"
-                        tcnt = lead % self.os
+                        if start_kind == "long" and place >= REQUAL_AGE:
+                            # tick Y + 6 has passed: straight to DATA, counting
+                            # the ticks since it
+                            new_state, bit_index = DATA, 0
+                            tcnt = place - REQUAL_AGE
+                        else:
+                            # a negative lead starts tcnt a full bit count short
+                            assert LEAD_MIN <= lead <= LEAD_MAX, \
+                                f"8x lead {lead} in the HUNT->START cycle {cycle}"
+                            tcnt = lead % self.os
+                        if start_kind == "long":
+                            self.long_starts.append((cycle, base, new_state))
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -778,6 +934,8 @@ class _RxEngine:
             # The cycle after high_ticks reaches 3 under a lock decides the
             # release: it must be looked at.
             lock_due = bool(new_lock) and new_high == HIGH_TICKS_MAX and high_ticks != new_high
+            # the lock of this cycle, which a long start's arming tick reads
+            lock_flop = edge_lock
             high_ticks, edge_lock = new_high, new_lock
             # -- 8x vote registers: every tick, in every state
             if self.os == 8:
@@ -797,6 +955,7 @@ class _RxEngine:
                         and state in (DATA, PARITY, STOP1, STOP2)
                 elif edge_load:
                     edge_in_frame = edge_at_stop = False
+                age_before = age
                 if tick:
                     age = 0 if raw_edge else min(age + 1, AGE_MAX)
                     next_age = 0 if raw_edge or next_edge else min(next_age + 1, AGE_MAX)
@@ -820,6 +979,28 @@ class _RxEngine:
                     next_wait, next_new = False, False
                 elif next_fall and next_wait:
                     next_new = True
+                # idle gap (spec 4.3): gap_early loads in the cycle after the
+                # tick that made age 2, in every state. Long start (spec
+                # 4.3): long_start arms on a tick in HUNT with enable after a
+                # long low run, with the edge register locked (a run that
+                # began on a disabled channel leaves it clear) and the ages
+                # exact after it, and clears on every other tick; off ticks
+                # it holds only through an adoption cycle in HUNT with
+                # enable, which defers its start
+                if gap_due:
+                    gap_early = bool(cur_cfg.idle_gap != 0
+                                     and idle_flop >= cur_cfg.idle_gap * self.os)
+                gap_due = bool(tick) and age == FILTER_DELAY
+                if tick:
+                    long_start = (state == HUNT and bool(cur_cfg.enable) and not started
+                                  and bool(long_now or long_seen) and bool(lock_flop)
+                                  and (age_before < AGE_MAX or raw_edge))
+                    if long_start:
+                        self.long_arms.append(cycle)
+                else:
+                    long_start = long_start and state == HUNT and bool(cur_cfg.enable) \
+                        and holds_start
+                long_seen = not tick and bool(long_seen or long_now)
 
             # -- glitch filter (spec 4.2), channel only: a tick or a
             # flip_wait cycle steps it; the cycle after either is looked at
@@ -858,6 +1039,9 @@ class _RxEngine:
                 self.state_changes.append((cycle + 1, new_state))
             changed = new_state != state or line_changed or cfg_changed or holds_start
             changed = changed or lock_due or late_fix is not None or stop_due is not None
+            # the long start's cycle, gap_early's, and a cycle that may set
+            # long_seen after a long tick, must be looked at
+            changed = changed or long_start or gap_due or bool(long_now and tick)
             state = new_state
 
             # -- the next cycle in which anything can happen
@@ -881,6 +1065,15 @@ class _RxEngine:
             adopt_index = bisect_right(adopt_list, cycle)
             if adopt_index < len(adopt_list):
                 candidates.append(adopt_list[adopt_index])
+            if low_long is not None and self.os == 8:
+                candidates.append(low_long.next_change_after(cycle))
+            if measure is not None and not sync_now and not long_now \
+                    and measure.run_ticks == LOW_RUN_PHASE_TICKS and acc.inc:
+                # two ticks into a low run: long from the first cycle whose
+                # phase is back at the run's, if no tick comes first
+                first = cycle + 1
+                behind = measure.run_acc - acc.acc_at(first)
+                candidates.append(first + max(0, -(-behind // acc.inc)))
             following = min(candidates)
             cycle = max(cycle + 1, following) if following != NEVER else end_cycle
         # the filtered line the receiver saw: the filter's output, or the
@@ -990,6 +1183,9 @@ class RxModel:
         self.set_cycles = self.engine.set_cycles
         self.stop_sets = self.engine.stop_sets
         self.stop_high_line_low = self.engine.stop_high_line_low
+        self.long_arms = self.engine.long_arms
+        self.long_starts = self.engine.long_starts
+        self.long_refused = self.engine.long_refused
         return frames
 
 
@@ -1005,7 +1201,7 @@ class UartRxModel:
 
     def run(self, ticks, line_transitions, sync_transitions, cfg_schedule, end_cycle,
             ts_of=lambda c: c, hit_at=lambda c: 0, ts_clear_cycles=(), arm_cycles=(),
-            adopt_cycles=(), capture_at=None):
+            adopt_cycles=(), capture_at=None, low_long=None, phase=None):
         """cfg_schedule: [(cycle, clamped ChCfg)] for cfg_i from that cycle on;
         its first entry should be at cycle -1 or 0. ts_clear_cycles: every
         cycle with ts_clear_i high; arm_cycles: arm_start cycles, each
@@ -1017,17 +1213,36 @@ class UartRxModel:
         set_i the receiver's filt_set_o, as in the channel; a list: line_i
         as given (the sets are still the receiver's output). After the run
         ``line_transitions`` holds the line the receiver saw and
-        ``set_cycles`` (also ``stop_sets``) the cycles with filt_set_o high."""
+        ``set_cycles`` (also ``stop_sets``) the cycles with filt_set_o high.
+
+        low_long_i (OVERSAMPLE 8, the long start of spec 4.3): ``low_long``
+        its (cycle, level) transitions (0 before the first); or, with
+        ``low_long`` None and ``phase`` given (the tick generator's
+        accumulator per cycle, a sequence or a function of the cycle, as
+        tick_gen_trace gives), the low-run measure of spec 4.6 on sync_i,
+        tick_i and that phase, as in the channel (low_run_transitions);
+        with neither, low_long_i is 0 in every cycle (no long start comes).
+        ``low_long_transitions`` holds
+        the one used. ``long_arms``, ``long_starts`` and ``long_refused``
+        hold the ticks arming long_start, the long starts (cycle, base,
+        state entered) and the cycles refusing one."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         self.engine = _RxEngine(self.oversample, ACC_W, ts_of)
         schedule = sorted(cfg_schedule, key=lambda item: item[0])
+        if low_long is None and phase is not None:
+            low_long = low_run_transitions(sync_transitions, ticks, phase, end_cycle)
+        self.low_long_transitions = None if low_long is None else normalize(low_long, 0)
         frames = self.engine.run(end_cycle, ticks=sorted(ticks),
                                  line=None if line_transitions is None
                                  else Levels(line_transitions),
                                  sync=Levels(sync_transitions),
                                  cfg_schedule=schedule, hit_at=hit_at,
                                  ts_clear=self.ts_clear, adopt_at=adopt_cycles,
-                                 capture_at=capture_at)
+                                 capture_at=capture_at,
+                                 low_long=None if low_long is None else Levels(low_long, 0))
+        self.long_arms = self.engine.long_arms
+        self.long_starts = self.engine.long_starts
+        self.long_refused = self.engine.long_refused
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
         self.shifts = self.engine.shifts
@@ -1100,11 +1315,16 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # the stop reference tick S), spast (S has come since the HUNT->START
     # cycle), sgap (stop_gap) and shift (bound - est of the frame); nhist
     # (nhist[0], nhist[1]) the clock samples after hist[0] and hist[1],
-    # with tick_q the tick of the previous cycle.
+    # with tick_q the tick of the previous cycle. The 8x low-run measure
+    # (spec 4.6): lprev (sync one cycle earlier), lacc (the phase in the
+    # run's first cycle), lticks (ticks since, saturating at 3); the long
+    # start (spec 4.3): lseen (long_seen), lstart (long_start), gearly
+    # (gap_early).
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
                 hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), nhist=(1, 1), tick_q=0,
                 age=7, enew=0, nage=7, nwait=0, nnew=0,
                 einf=0, eats=0, srec=0, sgap=0, spast=0, shift=0,
+                lprev=1, lacc=0, lticks=0, lseen=0, lstart=0, gearly=0,
                 fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
@@ -1116,6 +1336,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # ticks S and (HUNT->START cycle, shift)
     starts, age_resets, next_resets, last_stop_ticks = [], [], [], []
     stop_ref_ticks, shifts = [], []
+    # The 8x low-run measure per cycle, the phase per cycle, the ticks that
+    # arm long_start, the long starts (cycle, base, state entered) and the
+    # cycles that refuse one.
+    long_trace, phase_seen, long_arms, long_starts, long_refused = [], [], [], [], []
     active = ChCfg()
     last_adopt = -1
     frames, adopts, frame, dropped, edge_loads = [], [], None, [], []
@@ -1198,6 +1422,16 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         ticks_seen.append(tick)
         sync_seen.append(regs["sync"])
         line_seen.append(line)
+        phase_seen.append(regs["acc"])
+        # The low-run measure (spec 4.6), combinational: in a cycle that
+        # continues a low run, K the ticks after its first cycle (this one's
+        # included, saturating at 3), long at three, or at two with the
+        # phase back at the run's first cycle's
+        low_long = 0
+        if oversample == 8 and not regs["sync"] and not regs["lprev"]:
+            run_k = min(regs["lticks"] + tick, 3)
+            low_long = int(run_k == 3 or (run_k == 2 and regs["acc"] >= regs["lacc"]))
+        long_trace.append(low_long)
         # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
         # at an idle point, or one whose clamped settings equal the active ones.
         pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
@@ -1267,6 +1501,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             return complete(stop_sample)
 
         stop_due = regs["sdue"]
+        started = False
         if late_false_start:
             # the start's newest run ended on its tick: a false start here
             nxt.update(state=HUNT, idle=0)
@@ -1286,33 +1521,58 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["tcnt"] = 0
             if tick and line:
                 nxt["idle"] = min(regs["idle"] + 1, IDLE_TICKS_MAX)
+            # the edge the samples follow (base) and the one they stay at
+            # most two ticks after (bound), by the start edge's place
+            # against S (8x)
+            age, nage = regs["age"], regs["nage"]
+            if regs["einf"] and regs["sgap"]:
+                follow, limit = nage, nage
+            elif regs["einf"] or regs["eats"]:
+                follow, limit = max(nage, age - 2), age
+            else:
+                follow, limit = age, age
+            kind = None
             if not cfg.enable and not line:
                 nxt["state"] = LINE_WAIT
             elif cfg.enable and not line and not adopt_change:
+                kind = "flip"
+            elif oversample == 8 and cfg.enable and regs["lstart"] and not adopt_change:
+                # on a high filtered line: a long start, placed for the
+                # followed edge; at follow 6 only with the arming tick's
+                # sample (that of tick Y + 6) low; at 7 that sample lies in
+                # the long run
+                if follow != 6 or not regs["hist"][0]:
+                    kind = "long"
+                else:
+                    long_refused.append(cycle)
+            if kind is not None:
+                started = True
                 frame = RxFrame(start_cycle=cycle, ts=regs["edge"], edge_cycle=regs["ecyc"],
                                 cfg=cfg)
-                frame.gap = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
+                gap_now = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
+                # at 8x a start more than two ticks after its edge's first
+                # tick takes the condition where a clean flip would come
+                frame.gap = regs["gearly"] if oversample == 8 and regs["age"] > 2 else gap_now
                 nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
                 if oversample == 8:
-                    # the edge the samples follow (base) and the one they
-                    # stay at most two ticks after (bound), by the start
-                    # edge's place against S; at most four ticks before the
-                    # flip unless that passes the bound by more than two
-                    age, nage = regs["age"], regs["nage"]
-                    if regs["einf"] and regs["sgap"]:
-                        follow, limit = nage, nage
-                    elif regs["einf"] or regs["eats"]:
-                        follow, limit = max(nage, age - 2), age
+                    # a start on the flip: at most four ticks before it unless
+                    # that passes the bound by more than two; a long start:
+                    # for the followed edge itself
+                    placed_age = follow if kind == "long" else min(follow, max(4, limit - 2))
+                    lead = placed_age - 2
+                    if kind == "long" and placed_age >= 6:
+                        # tick Y + 6 has passed: DATA, its ticks since counted
+                        nxt.update(state=DATA, tcnt=placed_age - 6, bit=0)
                     else:
-                        follow, limit = age, age
-                    lead = min(follow, max(4, limit - 2)) - 2
-                    assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
-                    # tcnt = 8 + lead for a negative lead
-                    nxt["tcnt"] = oversample + lead if lead < 0 else lead
+                        assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
+                        # tcnt = 8 + lead for a negative lead
+                        nxt["tcnt"] = oversample + lead if lead < 0 else lead
                     starts.append((cycle, lead))
+                    if kind == "long":
+                        long_starts.append((cycle, follow, nxt["state"]))
                     # the ticks the samples lie after the bound edge (limit);
                     # the frame's S is not yet come
-                    nxt["shift"], nxt["spast"] = limit - (lead + 2), 0
+                    nxt["shift"], nxt["spast"] = limit - placed_age, 0
                     assert 0 <= nxt["shift"] <= 2, f"8x shift {nxt['shift']} in cycle {cycle}"
                     shifts.append((cycle, nxt["shift"]))
                 else:
@@ -1419,6 +1679,35 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                               and state in (DATA, PARITY, STOP1, STOP2))
         elif load_now:
             nxt["eats"] = nxt["einf"] = 0
+        if oversample == 8:
+            # The low-run measure's flops: the phase on a run's first cycle,
+            # its ticks since in every later cycle of it.
+            if not regs["sync"] and regs["lprev"]:
+                nxt["lacc"], nxt["lticks"] = regs["acc"], 0
+            elif not regs["sync"]:
+                nxt["lticks"] = min(regs["lticks"] + tick, 3)
+            nxt["lprev"] = regs["sync"]
+            # gap_early (spec 4.3, "Idle gap") in every cycle after a tick
+            # that made age 2, whatever the state. The long start's flops
+            # (spec 4.3): long_start armed on a tick in HUNT with enable
+            # after a long run (long now, or long_seen), with edge_lock set,
+            # the age below 7 or reset by this tick, in a cycle that starts
+            # nothing, and clear after every other tick; off ticks kept only
+            # through an adoption cycle in HUNT with enable; long_seen from
+            # long off ticks.
+            if regs["tick_q"] and regs["age"] == 2:
+                nxt["gearly"] = int(cfg.idle_gap != 0
+                                    and regs["idle"] >= cfg.idle_gap * oversample)
+            if tick:
+                nxt["lstart"] = int(state == HUNT and bool(cfg.enable) and not started
+                                    and bool(low_long or regs["lseen"]) and bool(regs["lock"])
+                                    and (regs["age"] != 7 or raw_edge))
+                if nxt["lstart"]:
+                    long_arms.append(cycle)
+            else:
+                nxt["lstart"] = int(bool(regs["lstart"]) and state == HUNT
+                                    and bool(cfg.enable) and adopt_change)
+            nxt["lseen"] = int(not tick and bool(regs["lseen"] or low_long))
         total = regs["acc"] + cfg.baud_inc
         nxt["acc"] = total % (1 << acc_w)
         nxt["tick"] = total >> acc_w
@@ -1520,6 +1809,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "nhist", "tick_q",
                     "age", "enew",
                     "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "spast", "shift",
+                    "lprev", "lacc", "lticks", "lseen", "lstart", "gearly",
                     "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
@@ -1540,6 +1830,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      set_cycles=stop_high_line_low, kept_by_after=kept_by_after,
                      late_stops=late_stops,
                      unlocked_loads=unlocked_loads,
+                     long=long_trace, phase=phase_seen, long_arms=long_arms,
+                     long_starts=long_starts, long_refused=long_refused,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
@@ -1592,6 +1884,9 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
         trial, "set cycles (completions on a low line) differ", model.set_cycles,
         trace["set_cycles"])
     assert model.stop_high_line_low is model.set_cycles is model.stop_sets
+    for label in ("long_arms", "long_starts", "long_refused"):
+        assert getattr(model, label) == trace[label], (
+            trial, f"{label} differ", getattr(model, label), trace[label])
     # the filtered line the receiver saw, in every cycle
     line_levels = Levels(model.line_transitions)
     for cycle, level in enumerate(trace["line"]):
@@ -1803,14 +2098,20 @@ def _start_edge_trial(rng):
             transitions.append((cycle - 1, new_level))
             level = new_level
 
-    def hold(new_level, count):
-        """sync_i at new_level for the next count tick samples."""
+    def hold(new_level, count, on_tick=False):
+        """sync_i at new_level for the next count tick samples (from the
+        first one's clock with ``on_tick``)."""
         nonlocal pos
-        move(new_level, rng.randint(ticks[pos - 1] + 1, ticks[pos]))
+        move(new_level, ticks[pos] if on_tick else rng.randint(ticks[pos - 1] + 1, ticks[pos]))
         pos += count
 
     for _ in range(groups):
-        hold(0, rng.randint(2, 8) if oversample == 16 else rng.randint(2, 5))
+        # At 8x a low of two tick samples begins on the first one's clock:
+        # with the high run from the third tick's clock it lasts under two
+        # tick periods, never long (spec 4.6), so that the start edge behind
+        # the high run, not a long start, takes the frame (spec 4.3).
+        low_count = rng.randint(2, 8) if oversample == 16 else rng.randint(2, 5)
+        hold(0, low_count, on_tick=oversample == 8 and low_count == 2)
         shape = rng.choice(START_EDGE_SHAPES)
         first = ticks[pos]
         if shape == "early":
@@ -1968,11 +2269,25 @@ def _disabled_edge_check(count=120):
     (spec 4.2, 4.3), and the lead of every start agrees with _lead_oracle.
     Must exercise every disabled kind, 0 to 2 high tick samples, both
     rates, an arm, the line low at an enable, and at 8x the leads -2, -1
-    and 0. Returns the counts."""
+    and 0.
+
+    At 8x a low stretch that began while the channel was disabled can be
+    long (spec 4.6, measured from the stretch's first cycle) after the
+    enable; it left edge_lock clear (spec 4.4), so it arms no long start
+    (spec 4.3) and the episode's frame still starts on its own start edge
+    with the checks above. Such episodes must occur; they are counted
+    ("long_low_at_enable_os8") and kept in
+    _disabled_edge_check.long_at_enable (trial, enable cycle, the stretch's
+    first cycle and its last long cycle of sync). A frame that a long start
+    takes (the generator's phase beginning at 0 with the enable can make
+    the run from its own start edge long on its second tick sample, before
+    the filter's third) must have its samples placed for its edge's own
+    first tick, as the flip's lead places them. Returns the counts."""
     import random
     from collections import Counter
     rng = random.Random("rx-model-self-check-disabled-edge")
     cover = Counter()
+    _disabled_edge_check.long_at_enable = []
     for trial in range(count):
         oversample, pend, transitions, end, arms, plan = _disabled_edge_trial(rng)
         model = RxModel(oversample)
@@ -1982,14 +2297,31 @@ def _disabled_edge_check(count=120):
         trace, frames = _compare(f"disabled edge {trial}", model, pend, transitions, end,
                                  oversample, ts_of, arm_cycles=arms)
         assert model.adopt_cycles == [c for c, _ in pend], (trial, model.adopt_cycles, pend)
+        # the episodes whose low stretch at the enable is long after it (in
+        # a cycle after the last tick before the enable)
+        ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+        long_cycles = low_run_cycles(trace["sync"], ticks, trace["phase"]) \
+            if oversample == 8 else []
+        for item in plan:
+            before = ticks[bisect_right(ticks, item[1]) - 1] if bisect_right(ticks, item[1]) \
+                else -1
+            low = [cycle for cycle in long_cycles if before < cycle < item[2]]
+            if low:
+                first = low[0]
+                while trace["sync"][first - 1] == 0:
+                    first -= 1
+                _disabled_edge_check.long_at_enable.append((trial, item[1], first, low[-1]))
+                cover[f"long_low_at_enable_os{oversample}"] += 1
         assert not model.dropped, (trial, "frames dropped", model.dropped)
         got = [(f.edge_cycle, f.ts, f.data, f.parity_err, f.framing_err, f.brk) for f in frames]
         want = [(item[2], ts_of(item[2]), item[5], 0, 0, 0) for item in plan]
         assert got == want, (trial, plan, got)
         unlocked = dict(trace["unlocked_loads"])
         lead_of = dict(model.starts)
+        long_of = {cycle: base for cycle, base, _ in model.long_starts}
         if oversample == 8:
             assert model.starts == _lead_oracle(trace), (trial, model.starts)
+            placements = _start_placements(trace)
         for (kind, _, start, high, armed, _, low, low_at_enable), frame in zip(plan, frames):
             assert unlocked.get(start) == 1, (trial, "start edge not one a lock kept out",
                                               kind, start, trace["unlocked_loads"])
@@ -1997,14 +2329,23 @@ def _disabled_edge_check(count=120):
             cover[f"high_{high}_os{oversample}"] += 1
             cover["armed_kept"] += armed
             cover[f"low_at_enable_os{oversample}"] += low_at_enable
-            if oversample == 8:
+            if oversample == 8 and frame.start_cycle in long_of:
+                # A long start (spec 4.3): the run from the start edge is long
+                # on its second tick sample where the generator's phase began
+                # at 0 with the enable (spec 4.6), a tick before the flip; it
+                # places the samples for the edge's own first tick too.
+                placed = placements[frame.start_cycle]["placed"] - bisect_right(ticks, start - 1)
+                assert placed == 0, (trial, kind, start, "long start placed", placed)
+                cover[f"long_start_base_{long_of[frame.start_cycle]}"] += 1
+            elif oversample == 8:
                 lead = lead_of[frame.start_cycle]
                 assert lead == min(0, high - low), (trial, kind, start, high, low, lead)
                 cover[f"lead_{lead}".replace("-", "minus")] += 1
         cover["disabled_loads_let_in"] += sum(1 for _, enable in unlocked.items() if not enable)
     wanted = list(DISABLED_KINDS) + ["armed_kept", "disabled_loads_let_in"] + [
         f"high_{high}_os{os}" for high in range(3) for os in (8, 16)] + [
-        "low_at_enable_os8", "low_at_enable_os16", "lead_minus2", "lead_minus1", "lead_0"]
+        "low_at_enable_os8", "low_at_enable_os16", "lead_minus2", "lead_minus1", "lead_0",
+        "long_low_at_enable_os8"]
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"disabled-edge cases not exercised: {missing} ({dict(cover)})"
     return dict(cover)
@@ -2031,10 +2372,12 @@ def _start_placements(trace):
     S of that frame not yet come "before_s_high" with sync high on the last
     S up to E or on the tick after it (up to E), else "near_s"; otherwise,
     or after a later load whose first tick has not come, "later". Y and Z
-    by the row, the samples placed for max(Y, min(E - 4, Z + 2)); A and B at
-    most seven ticks before E, as far as the 3-bit ages reach. The S ticks
-    so found must be the trace's "stop_ref_ticks". Returns {H: dict(row, E,
-    A, B, Y, Z, placed, est, shift)}."""
+    by the row, the samples placed for max(Y, min(E - 4, Z + 2)), or for Y
+    itself at a long start (trace "long_starts", spec 4.3 "Long start": the
+    start to START for Y up to five ticks before E, else to DATA); A and B
+    at most seven ticks before E, as far as the 3-bit ages reach. The S
+    ticks so found must be the trace's "stop_ref_ticks". Returns {H:
+    dict(row, E, A, B, Y, Z, placed, est, shift, long)}."""
     from bisect import bisect_left
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
     sync, line, states = trace["sync"], trace["line"], trace["states"]
@@ -2055,6 +2398,7 @@ def _start_placements(trace):
         return bisect_left(ticks, cycle)
 
     out = {}
+    long_state = {cycle: state for cycle, _, state in trace["long_starts"]}
     for number, (start, _) in enumerate(trace["starts"]):
         last = bisect_left(ticks, start) - 1
         earlier = [(first_tick(cycle), cycle) for cycle in loads if cycle < start]
@@ -2091,9 +2435,14 @@ def _start_placements(trace):
         else:
             follow, bound = first_a, first_a
         placed = max(follow, min(last - FLIP_AGE_MAX, bound + LATE_MAX))
+        if start in long_state:
+            placed = follow
+            assert long_state[start] == (START if last - placed < REQUAL_AGE else DATA), (
+                "a long start into the wrong state", start, long_state[start])
         assert 0 <= placed - bound <= LATE_MAX, ("placed more than two ticks after Z", start)
         out[start] = dict(row=row, E=last, A=first_a, B=first_b, Y=follow, Z=bound,
-                          placed=placed, est=last - placed, shift=placed - bound)
+                          placed=placed, est=last - placed, shift=placed - bound,
+                          long=start in long_state)
         if number in sample_stop_of:
             stops.append(sample_stop_of[number] - (placed - bound))
             stop_set.add(stops[-1])
@@ -2135,9 +2484,10 @@ IDLE_PULSE_OFFSETS = (-3, -2, -1, 0)
 # filter rejects it) starting on the k-th low tick sample of the start bit,
 # a high pulse of up to ceil(2P) clock samples anywhere in the start bit, a
 # low pulse of up to ceil(2P) clock samples (or of exactly three tick
-# samples) ending one or two tick samples before the start edge, a start
-# edge on the clock of a tick sample with the line high for the one clock
-# after the third low tick sample (the filter's flip abandoned, then
+# samples, from the first's clock to the third's, where those span under
+# two tick periods) ending one or two tick samples before the start edge,
+# a start edge on the clock of a tick sample with the line high for the
+# one clock after the third low tick sample (the filter's flip abandoned, then
 # completed on the fourth; the falling edge after that clock, on a high
 # filtered line, is the next edge, which a start edge after S does not
 # follow: lead 1, the samples placed for the start edge), or none. The
@@ -2188,7 +2538,10 @@ def _start_estimate_trial(rng):
         if shape == "low_before":
             # one or two high tick samples between the pulse and the edge
             first = pos - rng.randint(1, 2)
-            if rng.random() < 0.4:
+            if rng.random() < 0.4 and \
+                    (ticks[first - 1] - ticks[first - 3]) * cfg.baud_inc < 2 << ACC_W:
+                # three tick samples, from the first's clock to the third's,
+                # where those span under two tick periods (never long, 4.6)
                 low_from, low_to = ticks[first - 3], ticks[first - 1]
             else:
                 low_to = rng.randint(ticks[first - 1], ticks[first] - 1)
@@ -3539,7 +3892,7 @@ class _MendStream(_GridStream):
         self.period = (1 << 32) / inc
         self.longest = -(-2 * (1 << 32) // inc)        # ceil(2P) clock samples
         self.cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1,
-                         trig_break_en=1, **fmt)
+                         trig_break_en=1, idle_gap=1, **fmt)
         self.adopt = rng.randint(0, 5)
         self.stop1 = 9 + (self.cfg.parity != PAR_NONE)
         self.frame_bits = self.stop1 + 1 + self.cfg.two_stop
@@ -3719,7 +4072,9 @@ class _MendStream(_GridStream):
         late: the re-qualification votes the start bit's last three tick
         samples, low, with the pulse on the clock before them (``end_before``
         1) and their own level on the clock after them, and data bit 0's
-        first two. Returns whether it was placed."""
+        first two. From two clocks a tick the low run before the pulse is
+        long (spec 4.6), and the long start (spec 4.3) places the frame for
+        A instead. Returns whether it was placed."""
         ticks = self.ticks
         first = self.pos + 16 + (8 * self.frame_bits if fast else 0)
         start_edge = ticks[first - 1] + 1
@@ -3743,9 +4098,10 @@ class _MendStream(_GridStream):
 def _mend_stream_run(stream, label):
     """Both implementations on one stream (_compare); the frames as sent,
     no false start and, where the margins apply (tick periods of two
-    clocks or more), every frame's timestamp the last load of the edge
-    register at or before its start edge (_start_edges with the run's set
-    cycles), the lead of every start spec 4.3's placement table
+    clocks or more), every frame's gap flag the sender's idle line's
+    (_gap_flags_sent, idle_gap 1), every frame's timestamp the last load of
+    the edge register at or before its start edge (_start_edges with the
+    run's set cycles), the lead of every start spec 4.3's placement table
     (_lead_oracle). Every set cycle is a completion of a frame on a low
     filtered line (the trace's), and every such completion a set cycle.
     Returns (trace, frames, placements or None, loads)."""
@@ -3766,6 +4122,10 @@ def _mend_stream_run(stream, label):
     for item, frame in zip(stream.plan, frames):
         assert (frame.data, frame.parity_err, frame.framing_err, frame.brk) == item["want"], (
             label, item, frame)
+    gaps = _gap_flags_sent([item["start_edge"] for item in stream.plan],
+                           8 * stream.frame_bits * stream.period, 8 * stream.period)
+    for item, frame, gap in zip(stream.plan, frames, gaps):
+        assert frame.gap == gap, (label, "gap flag", item, frame, gap)
     loads = _start_edges([(c + 1, level) for c, level in transitions], stream.ticks,
                          model.set_cycles)
     for item, frame in zip(stream.plan, frames):
@@ -3802,17 +4162,26 @@ def _receiver_alone_check(label, model, pend, trace, end, ts_of):
     (adopt, cfg), = pend
     schedule = [(-1, ChCfg()), (adopt + 1, clamp_ch_cfg(cfg, model.acc_w))]
     fields = ("start_cycle", "done_cycle", "strobe_cycle", "ts", "data", "parity_err",
-              "framing_err", "brk")
+              "framing_err", "brk", "gap")
     want = [tuple(getattr(f, name) for name in fields) for f in model.engine.frames]
-    for line in (None, model.line_transitions):
+    # low_long_i: the low-run measure on the channel's sync, ticks and phase
+    # (spec 4.6), which must be the per-clock reference's in every cycle
+    long_cycles = low_run_cycles(trace["sync"], ticks, trace["phase"])
+    assert long_cycles == [c for c, level in enumerate(trace["long"]) if level], (
+        label, "low_run_cycles differs from the channel's measure")
+    low_long = low_run_transitions(sync, ticks, trace["phase"], end)
+    for line, inputs in ((None, dict(phase=trace["phase"])),
+                         (model.line_transitions, dict(low_long=low_long))):
         alone = UartRxModel(8)
         frames = alone.run(ticks, line, sync, schedule, end, ts_of=ts_of,
-                           adopt_cycles=[adopt])
+                           adopt_cycles=[adopt], **inputs)
         got = [tuple(getattr(f, name) for name in fields) for f in frames]
         assert got == want, (label, "receiver alone", line is None, got, want)
         assert alone.set_cycles == model.set_cycles and alone.starts == model.starts, (
             label, "receiver alone", line is None, alone.set_cycles, alone.starts)
         assert alone.line_transitions == model.line_transitions, (label, "receiver alone line")
+        assert (alone.long_arms, alone.long_starts) == (model.long_arms, model.long_starts), (
+            label, "receiver alone long starts", alone.long_starts, model.long_starts)
 
 
 def _stop_set_specs(rng, rate):
@@ -3928,6 +4297,11 @@ def _start_pulse_specs(rng, rate):
         for length in range(1, longest + 1) for fast in (False, True)]
 
 
+# The rates at which single-pulse frames still give a start or data vote
+# kept by the clock sample after its run (spec 4.3, "kept_by_after").
+KEPT_BY_AFTER_RATES = ("p1.7",)
+
+
 def _start_pulse_check():
     """Ages from the edge's first tick and the clock sample after a run of
     three votes (spec 4.3): at every rate of MEND_RATES, frames whose start
@@ -3942,7 +4316,11 @@ def _start_pulse_check():
     tick after the edge sampling high), and sample votes that keep a run
     of three with the other level on the clock before it and its own on
     the clock after it (trace "kept_by_after"), in the start
-    re-qualification too. Returns the counts."""
+    re-qualification too, at the rates of KEPT_BY_AFTER_RATES: from two
+    clocks a tick the frames of _MendStream.vote_after_case, which placed
+    such a vote two ticks late, are seven-sample start bits whose low run
+    before the pulse is long, which the long start (spec 4.3) places for A.
+    Returns the counts."""
     import random
     from collections import Counter
     cover = Counter()
@@ -3983,7 +4361,7 @@ def _start_pulse_check():
             stream = None
     wanted = [f"first_ticks_high_{count}_{rate}" for count in (1, 2, 3)
               for rate in MEND_RATES if rate not in ("p1.7", "p2")] + [
-        f"kept_by_after_{rate}" for rate in MEND_RATES if rate != "p1.7"] + [
+        f"kept_by_after_{rate}" for rate in KEPT_BY_AFTER_RATES] + [
         "first_ticks_high_1_p2", "first_ticks_high_2_p2", "kept_by_after_START",
         "back_to_back"] + [f"placed_{offset}" for offset in START_PULSE_OFFSETS]
     missing = [name for name in wanted if not cover[name]]
@@ -4004,8 +4382,13 @@ STOP_REF_STREAMS = 40
 # earlier): (start edge, data, high pulse (first cycle, last cycle) or
 # None) per frame, back to back at the nominal rate, bit k's edge
 # round(8kP) clocks after the start edge; tick cycles it names; end cycle.
-# With S the last stop sample tick 0x87 is followed by 0x9C with a framing
-# error and 0x24 is lost.
+# The low run before 0x87's pulse (over its third and fourth tick samples,
+# 2009 and 2014) is long (spec 4.6), so the long start takes it after its
+# third tick, placed for A (shift 0); 0x98's is not, and the flip six
+# ticks after its A places it two ticks late (shift 2). Without the long
+# start 0x87 would be placed two ticks late too, and with S the last stop
+# sample tick followed by 0x9C with a framing error, 0x24 lost; with it, S
+# the last stop sample tick gives the frames sent as well.
 STOP_REF_EXAMPLE = (1_001_157_878,
                     ((1997, 0x87, (2007, 2014)), (2340, 0x98, (2348, 2352)), (2683, 0x24, None)),
                     (1996, 2001, 2005, 2009, 2014, 2018, 2022, 2026, 2340, 2344, 2348, 2352,
@@ -4015,19 +4398,17 @@ STOP_REF_EXAMPLE = (1_001_157_878,
 # there, so that its increment counts from cycle 1.
 STOP_REF_OFFSET = 10
 # The example of S from the bound edge: stream 4 of the stop-reference trial
-# at 8.02 clocks a tick (baud_inc 535,532,082, adopted in cycle 1). With S
-# from the base edge (shift base - est) its frame 5 (0xDA) starts on the
-# tick after the S of frame 4 and takes the placement table's second row
-# with Y two ticks after A, placed for Y (lead 2, shift 0): its S lies two
-# ticks after the one for its Z = A, the start edge of frame 6 (0x64) comes
-# before it, the first row follows the end of that frame's start-bit pulse
-# and it gives 0x70. (rate, stream, frame, sync transitions over that frame
-# and the next, data of the next with S from the base edge.)
+# at 8.02 clocks a tick (baud_inc 535,532,082, adopted in cycle 1). Its
+# frame 5 (0xDA), whose start-bit pulse begins on its third tick sample
+# after a long low run, is taken by the long start (spec 4.3: base 2, lead
+# 0, shift 0) under either rule for S; frame 6 (0x64) is placed two ticks
+# after its A (shift 2) and, with S from the base edge (shift base - est),
+# gets shift 0; every frame is as sent under both. (rate, stream, frame,
+# sync transitions over that frame and the next.)
 STOP_REF_BOUND_EXAMPLE = (
     "p8.02", 4, 5,
     ((3532, 0), (3553, 1), (3565, 0), (3660, 1), (3724, 0), (3788, 1), (3917, 0), (3981, 1),
-     (4173, 0), (4182, 1), (4199, 0), (4366, 1), (4430, 0), (4558, 1), (4687, 0), (4751, 1)),
-    0x70)
+     (4173, 0), (4182, 1), (4199, 0), (4366, 1), (4430, 0), (4558, 1), (4687, 0), (4751, 1)))
 
 
 def _stop_ref_streams(rate):
@@ -4043,10 +4424,11 @@ def _stop_ref_streams(rate):
 def _stop_ref_example_check():
     """STOP_REF_EXAMPLE at the channel level: the ticks it names are the
     accumulator's, both implementations agree, the records are the frames
-    sent, no flags, each stamped with its own start edge; 0x87 is placed
-    two ticks late (shift 2), 0x98 two ticks after its A (shift 2); with S
-    the last stop sample tick it gives the wrong result the example names.
-    Returns the records, starts and shifts in the example's cycles."""
+    sent, no flags, each stamped with its own start edge; 0x87 is taken by
+    a long start with base 2 after its pulse's first tick (spec 4.3, shift
+    0), 0x98 is placed two ticks after its A (shift 2); with S the last
+    stop sample tick the records are the same. Returns the records, starts,
+    shifts and long starts in the example's cycles."""
     from model.ot_types import ChCfg
     inc, sent, named_ticks, end = STOP_REF_EXAMPLE
     offset = STOP_REF_OFFSET
@@ -4081,14 +4463,17 @@ def _stop_ref_example_check():
         if stop_ref:
             shifts = [(c - offset, shift) for c, shift in model.shifts]
             starts = [(c - offset, lead) for c, lead in model.starts]
+            long_starts = [(c - offset, base, STATE_NAMES[state])
+                           for c, base, state in model.long_starts]
     assert results[True] == [(data, edge, 0, 0, 0) for edge, data, _ in sent], (
         name, results[True])
-    assert [shift for _, shift in shifts] == [2, 2, 0], (name, shifts)
+    assert [shift for _, shift in shifts] == [0, 2, 0], (name, shifts)
+    # the long start after 0x87's third tick sample (the pulse's first)
+    assert long_starts == [(named_ticks[3] + 1, FILTER_DELAY, "START")], (name, long_starts)
     old = results[False]
-    assert old[0] == results[True][0] and old[1][0] == 0x9C and old[1][3] == 1 \
-        and all(record[0] != 0x24 for record in old[2:]), (
-            name, "S the last stop sample tick", old)
-    return dict(records=results[True], starts=starts, shifts=shifts, before=old)
+    assert old == results[True], (name, "S the last stop sample tick", old)
+    return dict(records=results[True], starts=starts, shifts=shifts, before=old,
+                long_starts=long_starts)
 
 
 def _stop_ref_bound_example_check():
@@ -4096,14 +4481,15 @@ def _stop_ref_bound_example_check():
     with spec 4.3's S (from Z) both implementations agree, every frame is
     as sent, each stamped with its own start edge, and some frame takes the
     second row with Y two ticks after A (shift 2), with the frame behind it
-    as sent; with S from the base edge (rule "base") the frames up to the
-    one named are as sent, that one with lead 2 and shift 0, and the next
-    gives the data named. Returns the records (data, edge cycle,
-    parity_err, framing_err, brk) of the frame named and the next, the
-    starts (cycle, lead, shift) of both, under both rules, and the frames
-    of the stream in the second row with Y two ticks after A."""
+    as sent; the frame named is a long start with base 2 (lead 0, shift 0)
+    and the next has shift 2. With S from the base edge (rule "base") every
+    frame is as sent too, the frame named the same long start and the next
+    with shift 0. Returns the records (data, edge cycle, parity_err,
+    framing_err, brk) of the frame named and the next, the starts (cycle,
+    lead, shift) of both, under both rules, and the frames of the stream in
+    the second row with Y two ticks after A."""
     from itertools import islice
-    rate, number, index, shown, data_before = STOP_REF_BOUND_EXAMPLE
+    rate, number, index, shown = STOP_REF_BOUND_EXAMPLE
     name = "stop reference bound example"
     (_, stream), = islice(_stop_ref_streams(rate), number, number + 1)
     pend, transitions, end = stream.stimulus()
@@ -4126,6 +4512,9 @@ def _stop_ref_bound_example_check():
         shift_of, lead_of = dict(model.shifts), dict(model.starts)
         starts = [(f.start_cycle, lead_of[f.start_cycle], shift_of[f.start_cycle])
                   for f in frames[index:index + 2]]
+        long_of = {cycle: base for cycle, base, _ in model.long_starts}
+        assert long_of.get(starts[0][0]) == FILTER_DELAY and starts[0][1:] == (0, 0) \
+            and starts[1][2] == (LATE_MAX if rule is True else 0), (name, rule, starts)
         if rule is True:
             assert records == want and not model.false_starts, (name, records)
             placements = _start_placements(trace)
@@ -4137,8 +4526,7 @@ def _stop_ref_bound_example_check():
                 shift_of[frames[number].start_cycle] == LATE_MAX for number in second_row) \
                 and second_row[0] + 1 < len(frames), (name, second_row, model.shifts)
         else:
-            assert records[:index + 1] == want[:index + 1] and starts[0][1:] == (2, 0) \
-                and records[index + 1][0] == data_before, (name, rule, records, model.shifts)
+            assert records == want and not model.false_starts, (name, rule, records)
         out[rule] = dict(records=[(r[0], r[4], *r[1:4]) for r in records[index:index + 2]],
                          starts=starts)
     return dict(records=out[True]["records"], starts=out[True]["starts"],
@@ -4152,8 +4540,10 @@ def _stop_ref_check(defer=False):
     _shift_zero_check), the channel against its parts alone
     (_receiver_alone_check), the lead of every start spec 4.3's placement
     table (_lead_oracle, which derives each frame's S from its own shift),
-    and every frame as sent: its data, no flag, no false start, its
-    timestamp its own start edge. Then STOP_REF_EXAMPLE
+    and every frame as sent: its data, no error flag, the gap flag of the
+    sender's idle line (_gap_flags_sent: clear back to back, however late a
+    start-bit pulse makes the flip), no false start, its timestamp its own
+    start edge. Then STOP_REF_EXAMPLE
     (_stop_ref_example_check) and STOP_REF_BOUND_EXAMPLE
     (_stop_ref_bound_example_check). Must exercise at every rate shifts of
     1 and 2, frames behind a shifted frame, starts on S or the tick after
@@ -4187,8 +4577,12 @@ def _stop_ref_check(defer=False):
                 cover[f"row_{place['row']}"] += 1
                 if index and model.shifts[index - 1][1] and cycle in by_start:
                     cover[f"behind_shift_{rate}"] += 1
-            got = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in frames]
-            want = [(*item["want"], item["start_edge"]) for item in stream.plan]
+            got = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle, f.gap)
+                   for f in frames]
+            gaps = _gap_flags_sent([item["start_edge"] for item in stream.plan],
+                                   8 * stream.frame_bits * stream.period, 8 * stream.period)
+            want = [(*item["want"], item["start_edge"], gap)
+                    for item, gap in zip(stream.plan, gaps)]
             if got == want and not model.false_starts:
                 for item, frame in zip(stream.plan, frames):
                     offset = placements[frame.start_cycle]["placed"] - item["first"]
@@ -4259,7 +4653,8 @@ def _stop_ref_failure(label, stream, transitions, frames, placements, wrong, mod
                     else "no record"
                 continue
             text += (f"received {frame.data:#04x} parity_err {frame.parity_err} framing_err "
-                     f"{frame.framing_err} brk {frame.brk} edge {frame.edge_cycle}")
+                     f"{frame.framing_err} brk {frame.brk} gap {frame.gap} edge "
+                     f"{frame.edge_cycle}")
             refs = [c for c in model.stop_ref_ticks
                     if frame.start_cycle < c <= frame.line_done_cycle]
             if refs and number + 1 < len(stream.plan):
@@ -4315,12 +4710,14 @@ def _frame_trace(trace, placements, start_edge, sent, frames, end_edge=NEVER):
         cycle_of = {key: ticks[place[key]] for key in "ABEYZ"}
         line = (f"start {start}: row {place['row']}, A {cycle_of['A']} B {cycle_of['B']} E "
                 f"{cycle_of['E']} Y {cycle_of['Y']} Z {cycle_of['Z']}, est {place['est']} lead "
-                f"{place['est'] - FILTER_DELAY} shift {place['shift']}, placed "
+                f"{place['est'] - FILTER_DELAY} shift {place['shift']}"
+                f"{', a long start' if place['long'] else ''}, placed "
                 f"{place['placed'] - first:+d} ticks from the edge's first tick; ")
         frame = by_start.get(start)
         if frame is not None:
             line += (f"record {frame.data:#04x} parity_err {frame.parity_err} framing_err "
-                     f"{frame.framing_err} brk {frame.brk} edge {frame.edge_cycle}")
+                     f"{frame.framing_err} brk {frame.brk} gap {frame.gap} edge "
+                     f"{frame.edge_cycle}")
         else:
             later = [cycle for cycle, _ in trace["starts"] if cycle > start] + [NEVER]
             line += "no record (false start)" if any(
@@ -4338,14 +4735,16 @@ def _frame_trace(trace, placements, start_edge, sent, frames, end_edge=NEVER):
 
 
 # --------------------------------------------------- the seven-sample start bit
-# Spec 4.3's margins name one start bit outside them: where the tick period
-# is not a whole number of clocks a start bit can hold seven tick samples,
-# and a high pulse on exactly three of them from its second, third or fourth
-# can keep the filter from flipping before data bit 0; with data bit 0 high
-# the frame then gets no start. The checks below keep such frames not as
-# sent here, (check, text with the stimulus and a per-frame trace), for the
-# caller to count and print; any other frame not as sent is a finding.
-_SEVEN_SAMPLE = []
+# Spec 4.3, "Long start": where the tick period is not a whole number of
+# clocks a start bit can hold seven tick samples, and a high pulse under two
+# ticks on exactly its third to fifth leaves two low tick samples either
+# side of it, so that with data bit 0 high the filter never passes that
+# start bit; one of its two low runs is long (spec 4.6) and the long start
+# takes the frame, placed for its own start edge. A frame with a
+# seven-sample start bit (the pulse on three of its tick samples in a row,
+# the first its second, third or fourth) is held to what was sent like any
+# other; _SEVEN_SAMPLE counts those decoded as sent, by check.
+_SEVEN_SAMPLE = Counter()
 # The second, third and fourth tick sample of a start bit (indices from 0):
 # where the first of a high pulse's three may lie in a seven-sample start bit.
 SEVEN_SAMPLE_PULSE_FIRST = (1, 2, 3)
@@ -4368,13 +4767,12 @@ def _seven_sample_start(ticks, start_edge, bit_end, pulse):
 
 
 def _not_as_sent(check, text, seven_sample):
-    """A frame not as sent, found by ``check``: kept in _SEVEN_SAMPLE when
-    its start bit is the seven-sample start bit of spec 4.3's margins
-    (``seven_sample``), else a finding (_finding)."""
+    """A frame not as sent, found by ``check``: a finding (_finding), which
+    names the seven-sample start bit where its start bit is one
+    (``seven_sample``)."""
     if seven_sample:
-        _SEVEN_SAMPLE.append((check, text))
-    else:
-        _finding(check, text)
+        text += "\n  (its start bit is the seven-sample start bit of spec 4.3, \"Long start\")"
+    _finding(check, text)
 
 
 # The seven-sample start bit at 8.02 clocks a tick (baud_inc 535,532,082 at
@@ -4385,7 +4783,9 @@ def _not_as_sent(check, text, seven_sample):
 # fifth; (baud_inc, adoption cycle, sync transitions, start edge, data, the
 # pulse's first and last cycle, the start bit's tick samples and the first
 # of data bit 0, the tick before the edge, end cycle). The filter never
-# flips in the start bit, and data bit 0 is high.
+# flips in the start bit, and data bit 0 is high; the low run before the
+# pulse (24 clocks) is long, so the long start comes after the pulse's
+# first tick, A + 2, placed for the start edge (base 2, to START).
 SEVEN_SAMPLE_EXAMPLE = (535_532_082, 5,
                         ((4819, 0), (4843, 1), (4860, 0), (4883, 1), (5268, 0), (5332, 1)),
                         4819, 0xBF, (4843, 4859),
@@ -4397,8 +4797,12 @@ def _seven_sample_example_check():
     accumulator's, the start bit holds the seven tick samples named and the
     pulse exactly the third to fifth (_seven_sample_start); both
     implementations agree, the channel against its parts alone too. The
-    frame not as sent is kept in _SEVEN_SAMPLE. Returns the records (data,
-    edge cycle, flags), the starts and the false starts."""
+    frame must be as sent (its data, stamped with its own start edge, no
+    flag, no false start), taken by one long start with base 2 to START in
+    the cycle after the pulse's first tick (spec 4.3: the low run before
+    the pulse is long); anything else is a finding. Returns the records
+    (data, edge cycle, flags), the starts, the long starts and the false
+    starts."""
     from model.ot_types import ChCfg
     inc, adopt, sync, start_edge, data, (pulse_first, pulse_last), named, before, end = \
         SEVEN_SAMPLE_EXAMPLE
@@ -4422,13 +4826,20 @@ def _seven_sample_example_check():
     _receiver_alone_check(name, model, pend, trace, end, lambda c: c)
     assert model.starts == _lead_oracle(trace), (name, model.starts)
     records = [(f.data, f.edge_cycle, f.parity_err, f.framing_err, f.brk) for f in frames]
-    if records != [(data, start_edge, 0, 0, 0)] or model.false_starts:
-        _not_as_sent(name, f"{name}: {data:#04x} not as sent; channel adopts baud_inc {inc} "
-                     f"(ACC_W 32, 8N1) in cycle {adopt}; sync transitions {sync}\n  "
+    if records != [(data, start_edge, 0, 0, 0)] or model.false_starts \
+            or model.long_starts != [(pulse_first + 1, FILTER_DELAY, START)]:
+        _not_as_sent(name, f"{name}: {data:#04x} not as sent or not by a long start with base 2 "
+                     f"after tick {pulse_first} (long starts {model.long_starts}); channel "
+                     f"adopts baud_inc {inc} (ACC_W 32, 8N1) in cycle {adopt}; sync transitions "
+                     f"{sync}\n  "
                      + _frame_trace(trace, _start_placements(trace), start_edge,
                                     f"{data:#04x}, high pulse {pulse_first}..{pulse_last}",
                                     frames), True)
-    return dict(records=records, starts=model.starts, false_starts=model.false_starts)
+    else:
+        _SEVEN_SAMPLE[name] += 1
+    long_starts = [(cycle, base, STATE_NAMES[state]) for cycle, base, state in model.long_starts]
+    return dict(records=records, starts=model.starts, long_starts=long_starts,
+                false_starts=model.false_starts)
 
 
 # The start-bit sweep at START_BIT_SWEEP_RATE: every start edge clock of a
@@ -4453,24 +4864,29 @@ START_BIT_SWEEP_ALONE_EVERY = 4
 
 
 class _StartBitSweepStream:
-    """One stream of the start-bit sweep: 8N1 at START_BIT_SWEEP_RATE, the
-    channel adopting in cycle ``adopt``; frames as the sender at the
-    nominal rate puts them (bit k's edge round(8kP) clocks after the start
-    edge); ``levels`` holds sync, ``plan`` a dict per frame."""
+    """One stream of the start-bit sweep: 8N1 at START_BIT_SWEEP_RATE (or the
+    increment ``inc``, ACC_W 32), the channel adopting in cycle ``adopt``;
+    frames as the sender at the nominal rate puts them (bit k's edge
+    round(8kP + phase) - round(phase) clocks after the start edge, ``phase``
+    0 unless set); ``levels`` holds sync, ``plan`` a dict per frame."""
 
-    def __init__(self, adopt, horizon):
+    def __init__(self, adopt, horizon, inc=None):
         from model.ot_types import ChCfg
-        inc = MEND_RATES[START_BIT_SWEEP_RATE]
+        inc = inc or MEND_RATES[START_BIT_SWEEP_RATE]
         self.period = (1 << 32) / inc
         self.bit = 8 * self.period
         self.adopt = adopt
         self.cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1,
-                         trig_break_en=1)
+                         trig_break_en=1, idle_gap=1)
         self.ticks = tick_cycles([(adopt + 1, inc)], horizon, 32)
         self.levels, self.plan = [], []
+        # the sender's bit clock against the clock at the start edge, in
+        # clocks (0..1): where its bit edges round to the clock
+        self.phase = 0.0
 
     def edges(self, start_edge):
-        return [start_edge + round(k * self.bit) for k in range(11)]
+        return [start_edge + round(k * self.bit + self.phase) - round(self.phase)
+                for k in range(11)]
 
     def places(self, start_edge):
         """The keys of the combinations a start edge at ``start_edge`` can
@@ -4591,6 +5007,20 @@ def _start_bit_sweep_fill(stream, which, left, rng, number):
     return stream
 
 
+def _gap_flags_sent(start_edges, frame_clocks, bit_clocks):
+    """The gap flag of each frame sent at idle_gap 1 (spec 4.3 "Idle gap",
+    6.1), reckoned from the sender: set for a stream's first frame and for a
+    frame behind an idle line of a bit time or more (its start edge
+    ``frame_clocks + bit_clocks`` or more after the one before), clear for
+    one right behind another. The streams that use it put frames back to
+    back or behind two idle bits or more, where the receiver's count (ticks
+    in HUNT on a high filtered line up to where a clean start bit's flip
+    would come) is well under or well over eight ticks, whatever a pulse
+    in the start bit does to the flip."""
+    return [int(index == 0 or edge - start_edges[index - 1] >= frame_clocks + bit_clocks)
+            for index, edge in enumerate(start_edges)]
+
+
 def _frames_by_plan(plan, frames, model):
     """The records of each frame sent: those whose HUNT->START cycle lies
     from its start edge up to the next frame's; and the false starts
@@ -4608,15 +5038,17 @@ def _start_bit_sweep_check():
     """The start-bit sweep (_start_bit_sweep_streams): both implementations
     agree on every stream (_compare, the channel against its parts alone on
     some, every lead the placement table's), and every frame is as sent:
-    one record, its data, no flag, stamped with its own start edge, no false
-    start. Frames not as sent are kept (_not_as_sent), each with its trace
-    (_frame_trace): in _SEVEN_SAMPLE for a seven-sample start bit, else as
-    findings. Must exercise both passes and, after the idle gap, start bits
-    of seven tick samples with the pulse on the third to fifth of them (from
-    the third's clock to the fifth's) and data bit 0 high and low. Returns
-    the counts: frames by pass, placements from the edge's first tick,
-    seven-sample start bits by data bit 0, and frames not as sent by (pass,
-    tick samples covered)."""
+    one record, its data, no error flag, the gap flag of the sender's idle
+    line (_gap_flags_sent), stamped with its own start edge, no false
+    start; a seven-sample start bit too (spec 4.3, "Long start"). Frames not
+    as sent are findings (_not_as_sent), each with its trace (_frame_trace).
+    Must exercise both passes and, after the idle gap, start bits of seven
+    tick samples with the pulse on the third to fifth of them (from the
+    third's clock to the fifth's) and data bit 0 high and low, decoded as
+    sent, the ones with data bit 0 high by a long start. Returns the counts:
+    frames by pass, placements from the edge's first tick, seven-sample
+    start bits by data bit 0, long starts by base, and frames not as sent by
+    (pass, tick samples covered)."""
     import random
     rng = random.Random("rx-model-self-check-start-bit-sweep")
     cover = Counter()
@@ -4631,18 +5063,28 @@ def _start_bit_sweep_check():
         placements = _start_placements(trace)
         cover["streams"] += 1
         received = _frames_by_plan(stream.plan, frames, model)
+        gaps = _gap_flags_sent([item["start_edge"] for item in stream.plan], 10 * stream.bit,
+                               stream.bit)
         ticks = stream.ticks
-        for index, (item, (got, false_starts)) in enumerate(zip(stream.plan, received)):
+        for index, (item, (got, false_starts), gap) in enumerate(
+                zip(stream.plan, received, gaps)):
             cover[f"frames_{item['which']}"] += 1
             exact = item["samples"] == 7 and item["covered"] == [2, 3, 4]
             cover[f"short_exact_{item['which']}_bit0_{item['data'] & 1}"] += exact
             cover[f"seven_sample_{item['which']}_bit0_{item['data'] & 1}"] += \
                 item["seven_sample"]
-            fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in got]
-            if fields == [(item["data"], 0, 0, 0, item["start_edge"])] and not false_starts:
+            fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle, f.gap)
+                      for f in got]
+            if fields == [(item["data"], 0, 0, 0, item["start_edge"], gap)] \
+                    and not false_starts:
                 place = placements[got[0].start_cycle]
                 offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
                 cover[f"placed_{offset}".replace("-", "minus")] += 1
+                if place["long"]:
+                    cover[f"long_start_base_{place['est']}"] += 1
+                    cover[f"short_exact_long_{item['which']}_bit0_{item['data'] & 1}"] += exact
+                cover[f"short_exact_as_sent_{item['which']}_bit0_{item['data'] & 1}"] += exact
+                _SEVEN_SAMPLE["start-bit sweep"] += item["seven_sample"]
                 continue
             cover[f"not_as_sent_{item['which']}_{tuple(item['covered'])}"] += 1
             cover["not_as_sent"] += 1
@@ -4665,34 +5107,42 @@ def _start_bit_sweep_check():
                          f"{stream.adopt}; cycles of sync (rx_i one cycle earlier)\n  "
                          + "\n  ".join(texts), item["seven_sample"])
     wanted = ["frames_gap", "frames_behind", "short_exact_gap_bit0_0",
-              "short_exact_gap_bit0_1"]
+              "short_exact_gap_bit0_1", "short_exact_long_gap_bit0_1"]
     missing = [name for name in wanted if not cover[name]]
     assert not missing, f"start-bit sweep cases not exercised: {missing} ({dict(cover)})"
+    # with data bit 0 high only the long start takes such a frame
+    for which in ("gap", "behind"):
+        assert cover[f"short_exact_long_{which}_bit0_1"] == \
+            cover[f"short_exact_as_sent_{which}_bit0_1"], (
+                "start-bit sweep: a seven-sample start bit with data bit 0 high taken without "
+                f"a long start ({dict(cover)})")
     return dict(cover)
 
 
 # A low pulse on the idle line, then a high level on exactly three tick
 # samples and a start edge (spec 4.3's margins: a pulse on an idle line less
 # than three ticks before a start edge counts as that frame's pulse, placed
-# -3..0; the line alone cannot tell it from the seven-sample start bit): at
-# each of these rates an 8N1 0x3C whose start edge comes on the clock after
-# a high level on exactly three tick samples (from the first's clock to the
-# third's), behind a low pulse under two ticks on the two tick samples
-# before them (from the first's clock to the clock before the third high
-# one); the edge lock keeps the pulse's edge. (rate, data.)
-IDLE_THREE_HIGH_CASES = (("p3.3", 0x3C), ("p8.02", 0x3C), ("p9.44", 0x3C),
-                         ("p54.254", 0x3C))
+# -3..0; the pulse is under two ticks, never long (spec 4.6), so that the
+# frame starts on the flip, not on a long start): at each of these rates an
+# 8N1 0x3C whose start edge comes on the clock after a high level on
+# exactly three tick samples (from the first's clock to the third's),
+# behind a low pulse under two ticks on the two tick samples before them
+# (from the first's clock to the clock before the third high one); the
+# edge lock keeps the pulse's edge. (rate, data.)
+IDLE_THREE_HIGH_CASES = (("p2.1", 0x3C), ("p2.55", 0x3C), ("p3.3", 0x3C), ("p8.02", 0x3C),
+                         ("p9.44", 0x3C), ("p54.254", 0x3C))
 
 
 def _idle_three_high_check():
     """IDLE_THREE_HIGH_CASES: both implementations agree, and each frame is
-    as sent and placed within IDLE_PULSE_OFFSETS of its first tick; a frame
-    not so is a finding with its trace. Returns per case the record (data,
-    framing_err, parity_err, edge cycle) and the placement's offset."""
+    as sent, started on the flip (no long start) and placed within
+    IDLE_PULSE_OFFSETS of its first tick; a frame not so is a finding with
+    its trace. Returns per case the record (data, framing_err, parity_err,
+    edge cycle) and the placement's offset."""
     from model.ot_types import ChCfg
     out = {}
     for rate, data in IDLE_THREE_HIGH_CASES:
-        inc = MEND_RATES.get(rate) or STOP_PULSE_RATES[rate]
+        inc = _rate_inc(rate)
         adopt, period = 5, (1 << 32) / inc
         bit = 8 * period
         ticks = tick_cycles([(adopt + 1, inc)], int(24 * bit) + 400, 32)
@@ -4720,16 +5170,453 @@ def _idle_three_high_check():
         out[rate] = dict(records=[(f.data, f.framing_err, f.parity_err, f.edge_cycle)
                                   for f in frames], placed=offsets)
         if [(f.data, f.parity_err, f.framing_err, f.brk) for f in frames] == [(data, 0, 0, 0)] \
-                and not model.false_starts and offsets[0] in IDLE_PULSE_OFFSETS:
+                and not model.false_starts and offsets[0] in IDLE_PULSE_OFFSETS \
+                and not model.long_starts:
             continue
-        _finding("idle pulse, three high tick samples", f"{label}: the frame not as sent or "
-                 f"placed outside {IDLE_PULSE_OFFSETS}; channel adopts baud_inc {inc} (ACC_W 32, "
+        _finding("idle pulse, three high tick samples", f"{label}: the frame not as sent, "
+                 f"placed outside {IDLE_PULSE_OFFSETS} or taken by a long start "
+                 f"{model.long_starts}; channel adopts baud_inc {inc} (ACC_W 32, "
                  f"8N1) in cycle {adopt}; sync transitions {levels[:4]}...; cycles of sync "
                  f"(rx_i one cycle earlier); low pulse {begin}..{rise - 1} ({rise - begin} "
                  f"clocks, 2P {2 * period:.2f}), high {rise}..{start_edge - 1} on ticks "
                  f"{ticks[first + 2:first + 5]}\n  "
                  + _frame_trace(trace, placements, start_edge, f"{data:#04x}", frames))
     return out
+
+
+# ------------------------------------------------------------ the long start
+# Tick periods of the long-start checks (spec 4.3, "Long start"; 4.6): under
+# three clocks, where the low run before a pulse on a seven-sample start
+# bit's third to fifth tick samples may not be long and the run after it is
+# (base 7, to DATA), and 8.02 and 9.44 clocks, where the run before it
+# always is (base 2, to START). Increments at ACC_W 32.
+LONG_START_RATES = {"p2.05": round((1 << 32) / 2.05), "p2.1": round((1 << 32) / 2.1),
+                    "p2.2": round((1 << 32) / 2.2),
+                    "p2.55": round((1 << 32) / 2.55), "p2.6": round((1 << 32) / 2.6),
+                    "p8.02": 535_532_082, "p9.44": 454_975_349}
+# Frames with a seven-sample start bit per rate, pass (behind an idle gap,
+# back to back behind a clean frame) and data bit 0.
+SEVEN_SAMPLE_CASES = 4
+# The rates of LONG_START_RATES at which a sender at the nominal rate puts
+# seven-sample start bits whose low run before the pulse is not long (at
+# 2.2, 2.55 and 2.6 clocks it always is): the long start with base 7.
+SEVEN_SAMPLE_BASE_7_RATES = ("p2.05", "p2.1")
+SEVEN_SAMPLE_GAP_BITS = 2
+SEVEN_SAMPLE_PHASES = tuple(k / 10 for k in range(10))
+SEVEN_SAMPLE_SCAN_BITS = 60
+
+
+def _rate_inc(rate):
+    """The ACC_W 32 increment of a named tick period."""
+    return LONG_START_RATES.get(rate) or MEND_RATES.get(rate) or STOP_PULSE_RATES[rate]
+
+
+def _seven_sample_pulse(stream, edge):
+    """For a start edge at ``edge`` of ``stream`` (_StartBitSweepStream):
+    the high pulse (first cycle, clock samples) from the clock of the start
+    bit's third tick sample to that of its fifth, if the start bit holds
+    seven tick samples and that pulse is under two ticks (at most ceil(2P)
+    clock samples, spec 4.2) and ends two clocks or more before data bit 0;
+    else None."""
+    edges = stream.edges(edge)
+    first = bisect_right(stream.ticks, edge - 1)
+    samples = stream.ticks[first:first + 8]
+    if len(samples) < 8:
+        return None
+    pulse = (samples[2], samples[4] + 1 - samples[2])
+    longest = -(-(2 << 32) // stream.cfg.baud_inc)
+    if pulse[1] <= longest and pulse[0] + pulse[1] + 1 <= edges[1] \
+            and _seven_sample_start(stream.ticks, edge, edges[1], pulse):
+        return pulse
+    return None
+
+
+def _seven_sample_streams(rate, rng):
+    """The streams of _seven_sample_check at ``rate``: per pass ("gap":
+    behind an idle gap of SEVEN_SAMPLE_GAP_BITS; "behind": right behind a
+    clean frame, a clean frame right behind it) one _StartBitSweepStream
+    with SEVEN_SAMPLE_CASES frames of each data bit 0 whose start bit is a
+    seven-sample start bit with the pulse on its third to fifth tick
+    samples (_seven_sample_pulse), at the places the sender at the nominal
+    rate next reaches, its bit clock at a phase of SEVEN_SAMPLE_PHASES
+    against the clock (a start bit is floor(8P) or ceil(8P) clocks as
+    that phase falls); under three clocks a tick half of them with the low
+    run before the pulse not long; data random otherwise."""
+    inc = _rate_inc(rate)
+    period = (1 << 32) / inc
+    count = 2 * SEVEN_SAMPLE_CASES
+    # three frames of ten bits and the gap per case, and the scans
+    horizon = int(count * (34 + 8 * SEVEN_SAMPLE_GAP_BITS) * 8 * period) + 200_000
+    for which in ("gap", "behind"):
+        stream = _StartBitSweepStream(rng.randint(0, 5), horizon, inc)
+        gap = round(SEVEN_SAMPLE_GAP_BITS * stream.bit)
+        earliest = 3 * round(stream.bit) + stream.adopt + 8
+        for number in range(count):
+            data = rng.getrandbits(8) & 0xFE | number % 2
+            # under three clocks a tick, every other case of each data bit 0
+            # with the low run before the pulse not long (spec 4.6), where
+            # the sender reaches one within SEVEN_SAMPLE_SCAN_BITS
+            first_long = period >= 3 or (number // 2) % 2 == 0
+
+            def place(edge, first_long=None):
+                """(the frame's phase, the lead frame's) for a frame from
+                ``edge`` (behind: the lead frame's start edge), or None."""
+                for lead_phase in SEVEN_SAMPLE_PHASES if which == "behind" else (0.0,):
+                    stream.phase = lead_phase
+                    own = stream.edges(edge)[10] if which == "behind" else edge
+                    for phase in SEVEN_SAMPLE_PHASES:
+                        stream.phase = phase
+                        pulse = _seven_sample_pulse(stream, own)
+                        # the run from the start edge to the clock before the pulse
+                        if pulse is not None and first_long in (
+                                None, (pulse[0] - 1 - own) * inc >= 2 << 32):
+                            return phase, lead_phase
+                return None
+
+            edge = earliest
+            while place(edge, first_long) is None \
+                    and edge < earliest + SEVEN_SAMPLE_SCAN_BITS * stream.bit:
+                edge += 1
+            if place(edge, first_long) is None:
+                edge = earliest
+                while place(edge) is None:
+                    edge += 1
+                    assert edge < horizon - 20 * stream.bit, (rate, which, "no place left")
+            phase, lead_phase = place(edge)
+            if which == "behind":
+                stream.phase = lead_phase
+                edge = stream.put(edge, rng.getrandbits(8), None, which="run lead")
+            stream.phase = phase
+            after = stream.put(edge, data, _seven_sample_pulse(stream, edge), which=which)
+            if which == "behind":
+                after = stream.put(after, rng.getrandbits(8), None, which="run end")
+            earliest = after + gap
+        yield which, stream
+
+
+def _seven_sample_check():
+    """Spec 4.3, "Long start": at every rate of LONG_START_RATES, 8N1 frames
+    whose start bit holds seven tick samples with a high pulse under two
+    ticks on exactly its third to fifth, data bit 0 high and low, behind an
+    idle gap and back to back behind a clean frame (_seven_sample_streams).
+    Both implementations agree (the channel against its parts alone too,
+    every lead the placement table's), and every frame sent is as sent: one
+    record, its data, no error flag, the gap flag of the sender's idle line
+    (_gap_flags_sent), stamped with its own start edge, no false start. A frame with data bit 0 high must come of a long start (the
+    filter never passes its start bit), placed for its own start edge: base
+    2 to START where the low run before the pulse is long, base 7 to DATA
+    where only the run after it is. Frames otherwise are findings with
+    their cycles (_frame_trace). Then the long start held over an adoption
+    cycle (_long_adopt_check). Returns the counts: frames by rate, pass,
+    data bit 0 and how each started (the flip, or a long start by base)."""
+    import random
+    rng = random.Random("rx-model-self-check-seven-sample")
+    cover = Counter()
+    firsts = {}
+    for rate in LONG_START_RATES:
+        for which, stream in _seven_sample_streams(rate, rng):
+            label = f"seven-sample start bit {rate} {which}"
+            pend, transitions, end = stream.stimulus()
+            ts_of = lambda c: 11 + 3 * c  # noqa: E731  distinct value per cycle
+            model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
+            _receiver_alone_check(label, model, pend, trace, end, ts_of)
+            assert model.starts == _lead_oracle(trace), (label, model.starts)
+            placements = _start_placements(trace)
+            received = _frames_by_plan(stream.plan, frames, model)
+            gaps = _gap_flags_sent([item["start_edge"] for item in stream.plan],
+                                   10 * stream.bit, stream.bit)
+            for index, (item, (got, false_starts), gap) in enumerate(
+                    zip(stream.plan, received, gaps)):
+                fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle, f.gap)
+                          for f in got]
+                as_sent = fields == [(item["data"], 0, 0, 0, item["start_edge"], gap)] \
+                    and not false_starts
+                what = "not as sent"
+                if as_sent and item["pulse"] is None:
+                    cover[f"clean_{item['which']}"] += 1
+                    continue
+                if as_sent:
+                    place = placements[got[0].start_cycle]
+                    offset = place["placed"] - bisect_right(stream.ticks,
+                                                            item["start_edge"] - 1)
+                    kind = f"long_base_{place['est']}" if place["long"] else "flip"
+                    bit0 = item["data"] & 1
+                    cover[f"{rate}_{which}_bit0_{bit0}_{kind}"] += 1
+                    cover[f"placed_{offset}".replace("-", "minus")] += 1
+                    if place["long"]:
+                        firsts.setdefault((rate, which, bit0, place["est"]), []).append(
+                            (stream, index, got[0].start_cycle))
+                    if not bit0 or (place["long"] and offset == 0):
+                        _SEVEN_SAMPLE["seven-sample start bit"] += item["seven_sample"]
+                        continue
+                    what = f"as sent but not by a long start for its start edge ({kind}, " \
+                        f"placed {offset:+d} ticks from its first tick)"
+                cover["not_as_sent"] += 1
+                texts = [_frame_trace(
+                    trace, placements, sent["start_edge"],
+                    f"{sent['data']:#04x} ({sent['which']}), high pulse (first cycle, clock "
+                    f"samples) {sent['pulse']} on its tick samples {sent['covered']}", frames,
+                    stream.plan[back + 1]["start_edge"] if back + 1 < len(stream.plan)
+                    else NEVER)
+                    for back, sent in ((back, stream.plan[back])
+                                       for back in (index - 1, index) if back >= 0)]
+                _not_as_sent("seven-sample start bit", f"{label}: frame {index} {what}; "
+                             f"channel adopts baud_inc {stream.cfg.baud_inc} (ACC_W 32, 8N1) "
+                             f"in cycle {stream.adopt}; cycles of sync (rx_i one cycle "
+                             f"earlier)\n  " + "\n  ".join(texts), item["seven_sample"])
+    wanted = [f"{rate}_{which}_bit0_1_long_base_2" for rate in LONG_START_RATES
+              for which in ("gap", "behind")]
+    wanted += [f"{rate}_{which}_bit0_1_long_base_7" for rate in SEVEN_SAMPLE_BASE_7_RATES
+               for which in ("gap", "behind")]
+    wanted += [name for name in ("clean_run lead", "clean_run end")]
+    missing = [name for name in wanted if not cover[name]]
+    if not cover["not_as_sent"]:
+        assert not missing, f"seven-sample cases not exercised: {missing} ({dict(cover)})"
+    for rate in LONG_START_RATES:
+        for which in ("gap", "behind"):
+            for bit0 in (0, 1):
+                cases = sum(count for name, count in cover.items()
+                            if name.startswith(f"{rate}_{which}_bit0_{bit0}_"))
+                assert cases + cover["not_as_sent"] >= SEVEN_SAMPLE_CASES, (
+                    rate, which, bit0, dict(cover))
+    cover.update(_long_adopt_check(firsts))
+    return dict(cover)
+
+
+def _long_adopt_check(firsts):
+    """Spec 4.3, "Long start": an adoption cycle leaves long_start set. The
+    first case with data bit 0 high of 8.02 clocks a tick (base 2, to
+    START) and of SEVEN_SAMPLE_BASE_7_RATES (base 7, to DATA) (``firsts``:
+    (rate, pass, data bit 0, base) -> [(stream, frame index, long start
+    cycle)]) rerun with a second pending copy, one that changes the
+    settings (trig_parity_en) and so holds the receiver, whose adoption
+    falls on that long start's cycle: the long start comes in the next
+    cycle, the frame as before (data, flags, timestamp), its samples on the
+    same ticks, or one tick later where that next cycle has a tick (a tick
+    in a start cycle is not counted); both implementations agreeing. Where
+    no tick follows that cycle, also with the channel adopting enable 0 in
+    it and its settings back two cycles later: the cycle with enable 0
+    clears long_start, so that long start never comes and its frame is
+    lost (no record stamped with its start edge; the filter never passes
+    that start bit), the frames and long starts before it as before.
+    Returns the counts of the adoption cycles that held a long start and
+    of the disabled cycles that cleared one."""
+    cover = Counter()
+    groups = ([("p8.02", which, 1, FILTER_DELAY) for which in ("gap", "behind")],
+              [(rate, which, 1, 7) for rate in SEVEN_SAMPLE_BASE_7_RATES
+               for which in ("gap", "behind")])
+    for keys in groups:
+        cases = [(key, case) for key in keys for case in firsts.get(key, ())]
+        assert cases, ("long start over an adoption: no case", keys)
+        key, (stream, index, hold) = cases[0]
+        label = f"long start over an adoption {key[0]} {key[1]} base {key[3]}"
+        pend, transitions, end = stream.stimulus()
+        ts_of = lambda c: 11 + 3 * c  # noqa: E731  distinct value per cycle
+        model, _, frames = _model_run(label, pend, transitions, end, ts_of)
+        other = copy.deepcopy(pend[0][1])
+        other.trig_parity_en ^= 1
+        pend_held = pend + [(hold, other)]
+        held = RxModel(8, 32)
+        for copy_item in pend_held:
+            held.set_cfg(*copy_item)
+        _, held_frames = _compare(label, held, pend_held, transitions, end, 8, ts_of)
+        assert hold in held.adopt_cycles and held.adopt_changed[held.adopt_cycles.index(hold)]
+        ticks = stream.ticks
+        late = hold + 1 in set(ticks)
+
+        def fields(frame, moved=False):
+            stop = frame.stop_tick_cycle
+            if moved:
+                stop = ticks[bisect_right(ticks, stop)]
+            return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.ts, stop)
+        want_frames = [fields(f, late and f.start_cycle == hold) for f in frames]
+        want = [(cycle + (cycle == hold), base, state) for cycle, base, state in model.long_starts]
+        got_frames = [fields(f) for f in held_frames]
+        if got_frames != want_frames or held.long_starts != want:
+            _finding("long start over an adoption", f"{label}: the adoption in cycle {hold} "
+                     f"moved more than its long start by a cycle: long starts "
+                     f"{held.long_starts} against {want}; frames (data, flags, ts, first stop "
+                     f"sample tick) {got_frames} against {want_frames}")
+        else:
+            cover[f"adoption_held_long_base_{key[3]}{'_tick_after' if late else ''}"] += 1
+        if late:
+            continue
+        # Not held over a cycle in HUNT with enable 0 (spec 4.3: off ticks
+        # long_start holds only through an adoption cycle in HUNT with
+        # enable): adopted disabled in the long start's cycle, enabled again
+        # two cycles later, no tick between; the first disabled cycle clears
+        # it.
+        off = copy.deepcopy(pend[0][1])
+        off.enable = 0
+        pend_off = pend + [(hold, off), (hold + 2, copy.deepcopy(pend[0][1]))]
+        assert not set(range(hold + 1, hold + 4)) & set(ticks), (label, "a tick in the hold")
+        held = RxModel(8, 32)
+        for copy_item in pend_off:
+            held.set_cfg(*copy_item)
+        _, held_frames = _compare(label + ", enable 0 between", held, pend_off, transitions,
+                                  end, 8, ts_of)
+        lost = [f for f in frames if f.start_cycle == hold][0]
+        want = [item for item in model.long_starts if item[0] < hold]
+        got = [item for item in held.long_starts if item[0] <= hold + 3]
+        want_frames = [fields(f) for f in frames if f.done_cycle < hold]
+        got_frames = [fields(f) for f in held_frames if f.done_cycle < hold]
+        stamped = [fields(f) for f in held_frames if f.ts == lost.ts]
+        if got_frames != want_frames or got != want or stamped:
+            _finding("long start over an adoption", f"{label}: disabled in cycles {hold + 1} "
+                     f"and {hold + 2}: long starts up to cycle {hold + 3} {got} against "
+                     f"{want}; frames before cycle {hold} {got_frames} against {want_frames}; "
+                     f"frames stamped with the lost frame's start edge {stamped}")
+        else:
+            cover[f"enable_0_cleared_long_base_{key[3]}"] += 1
+    return cover
+
+
+# Idle-line pulse pairs (spec 4.3 "Long start", 4.6): two low pulses under two
+# ticks with a high run of exactly three tick samples between them and no
+# start edge after them: neither is long, so neither arms a long start, and
+# the filter passes neither. Rates, pairs per rate.
+IDLE_PULSE_PAIR_RATES = ("p2.1", "p2.55", "p3.3", "p8.02", "p9.44")
+IDLE_PULSE_PAIRS = 24
+
+
+def _low_pulse(rng, ticks, index, longest, begin_low, begin_high):
+    """A low pulse under two ticks (first cycle, last cycle) beginning in
+    begin_low..begin_high and covering ticks[index] (at most ``longest``
+    clock samples; three tick samples only from the first's clock to the
+    third's), or None."""
+    begin = rng.randint(begin_low, begin_high)
+    length = rng.randint(1, longest)
+    last = begin + length - 1
+    covered = [tick for tick in ticks[index:index + 4] if begin <= tick <= last]
+    if last < ticks[index] or len(covered) > 3 \
+            or (len(covered) == 3 and (covered[0] != begin or covered[2] != last)):
+        return None
+    return begin, last, len(covered)
+
+
+def _idle_pulse_pair_check():
+    """IDLE_PULSE_PAIR_RATES: on an idle 8N1 line (ACC_W 32), pairs of low
+    pulses under two ticks, each covering one to three tick samples, the
+    high run between them exactly three tick samples, idle for three bit
+    times or more after each pair. Both implementations agree (the channel
+    against its parts alone too); the low-run measure is never 1, nothing
+    arms a long start and nothing starts (no frame, no false start); else a
+    finding with the pulses' cycles. Returns the counts of the pairs by the
+    tick samples the two pulses cover."""
+    import random
+    from model.ot_types import ChCfg
+    rng = random.Random("rx-model-self-check-idle-pulse-pair")
+    cover = Counter()
+    for rate in IDLE_PULSE_PAIR_RATES:
+        inc = _rate_inc(rate)
+        period = (1 << 32) / inc
+        longest = -(-(2 << 32) // inc)
+        adopt = 5
+        horizon = int((IDLE_PULSE_PAIRS + 2) * 6 * 8 * period) + 400
+        ticks = tick_cycles([(adopt + 1, inc)], horizon, 32)
+        levels, pairs = [], []
+        index = bisect_right(ticks, adopt + 8 + round(24 * period))
+        while len(pairs) < IDLE_PULSE_PAIRS:
+            index += rng.randint(24, 40)
+            for _ in range(1000):
+                first = _low_pulse(rng, ticks, index, longest, ticks[index - 1] + 1,
+                                   ticks[index])
+                if first is None:
+                    continue
+                high = bisect_right(ticks, first[1])        # the first high tick sample
+                second = _low_pulse(rng, ticks, high + 3, longest, ticks[high + 2] + 1,
+                                    ticks[high + 3])
+                if second is not None:
+                    break
+            assert second is not None, (rate, "no pulse pair at tick", index)
+            levels += [(first[0], 0), (first[1] + 1, 1), (second[0], 0), (second[1] + 1, 1)]
+            pairs.append((first, second))
+            cover[f"covered_{first[2]}_{second[2]}"] += 1
+            index = bisect_right(ticks, second[1])
+        end = ticks[index] + round(40 * period)
+        cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+        pend = [(adopt, cfg)]
+        transitions = [(c - 1, level) for c, level in normalize(levels)]
+        label = f"idle pulse pairs {rate}"
+        ts_of = lambda c: 13 + 3 * c  # noqa: E731  distinct value per cycle
+        model, trace, frames = _model_run(label, pend, transitions, end, ts_of)
+        _receiver_alone_check(label, model, pend, trace, end, ts_of)
+        cover["pairs"] += len(pairs)
+        if frames or model.starts or model.false_starts or model.long_arms or any(trace["long"]):
+            _finding("idle pulse pairs", f"{label}: something started or was long; channel "
+                     f"adopts baud_inc {inc} (ACC_W 32, 8N1) in cycle {adopt}; low pulses "
+                     f"(first, last cycle of sync, tick samples covered) {pairs}; starts "
+                     f"{model.starts}, false starts {model.false_starts}, long arms "
+                     f"{model.long_arms}, long in cycles "
+                     f"{[c for c, level in enumerate(trace['long']) if level][:20]}")
+    return dict(cover)
+
+
+# The low-run measure (spec 4.6) against its definition: tick periods, the
+# two of them whole numbers, at each accumulator width; runs of every length
+# up to ceil(2P) + LOW_RUN_LONGER clock samples from every clock of a tick
+# period, LOW_RUN_REPEATS times each (the phase walks on between them).
+LOW_RUN_PERIODS = (1.7, 2.0, 2.1, 2.55, 3.0, 3.3, 8.02, 9.44, 54.254)
+LOW_RUN_ACC_WS = (16, 24, 32)
+LOW_RUN_LONGER = 4
+LOW_RUN_REPEATS = 2
+
+
+def _low_run_check():
+    """ot_low_run (spec 4.6) on runs of sync from a tick generator
+    (tick_gen_trace, its ticks tick_cycles'): low_run_cycles gives long 1
+    in exactly the cycles of a low run in which (n - n0) * baud_inc >=
+    2^(ACC_W+1) (n0 the run's first cycle), at every period of
+    LOW_RUN_PERIODS and width of LOW_RUN_ACC_WS; so a run of 1..ceil(2P)
+    clock samples (any pulse under two ticks, section 4.2) is never long
+    and one of 2P + 1 or more is long in its last cycle. Returns the counts:
+    runs by that class, and the cycles where long first holds by K (the
+    phase compare at two ticks, or three ticks)."""
+    cover = Counter()
+    for acc_w in LOW_RUN_ACC_WS:
+        for period in LOW_RUN_PERIODS:
+            inc = round((1 << acc_w) / period)
+            two = 2 << acc_w                       # two tick periods, in increments
+            longest = -(-two // inc)               # ceil(2P) clock samples
+            gap = -(-(1 << acc_w) // inc)          # ceil(P): clocks per tick, at most
+            lengths = range(1, longest + LOW_RUN_LONGER + 1)
+            runs = len(lengths) * gap * LOW_RUN_REPEATS
+            end = runs * (longest + LOW_RUN_LONGER + 2 * gap + 2) + 100
+            ticks, phase = tick_gen_trace([(-1, inc)], end, acc_w)
+            assert ticks == tick_cycles([(-1, inc)], end, acc_w), (acc_w, period)
+            sync = [1] * end
+            starts = []
+            cursor = 3
+            for length in lengths:
+                for offset in range(gap):
+                    for _ in range(LOW_RUN_REPEATS):
+                        first = ticks[bisect_right(ticks, cursor)] + offset
+                        sync[first:first + length] = [0] * length
+                        starts.append((first, length))
+                        cursor = first + length + 1
+            assert cursor < end, (acc_w, period, cursor, end)
+            got = set(low_run_cycles(sync, ticks, phase))
+            want = {first + k for first, length in starts for k in range(length)
+                    if k * inc >= two}
+            label = f"low-run measure, ACC_W {acc_w}, {period} clocks a tick"
+            assert got == want, (label, "long differs from (n - n0) * baud_inc >= "
+                                 "2^(ACC_W+1)", sorted(got ^ want)[:10])
+            tick_set = set(ticks)
+            for first, length in starts:
+                is_long = first + length - 1 in got
+                if length <= longest:
+                    assert not is_long, (label, "a pulse under two ticks is long", first, length)
+                    cover["short_never_long"] += 1
+                elif length * inc >= two + inc:        # 2P + 1 clock samples or more
+                    assert is_long, (label, "a run of 2P + 1 samples is not long", first, length)
+                    cover["long_at_2p_plus_1"] += 1
+                if is_long:
+                    onset = min(first + k for k in range(length) if first + k in got)
+                    k_ticks = sum(1 for c in range(first + 1, onset + 1) if c in tick_set)
+                    cover[f"onset_k{min(k_ticks, 3)}"] += 1
+            cover["periods"] += 1
+    assert cover["onset_k2"] and cover["onset_k3"], dict(cover)
+    return dict(cover)
 
 
 # Random streams of one pulse per frame (spec 4.3's margins): rates (with
@@ -4820,8 +5707,8 @@ def _one_pulse_check(count=ONE_PULSE_STREAMS):
     run's set cycles: a low pulse on the idle line just before the edge
     gives its own). Frames not as sent, and frames behind a low pulse on
     the idle line placed outside IDLE_PULSE_OFFSETS from their first tick,
-    are findings with their trace; a frame not as sent whose start bit is
-    the seven-sample start bit is kept in _SEVEN_SAMPLE instead.
+    are findings with their trace, whose start bit may be the seven-sample
+    start bit (spec 4.3, "Long start") too.
     Returns the counts: frames by rate and by the pulse's place, the
     placements from the edge's first tick by the pulse's place, and the
     frames not as sent."""
@@ -4854,6 +5741,8 @@ def _one_pulse_check(count=ONE_PULSE_STREAMS):
                 place = placements[got[0].start_cycle]
                 offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
                 cover[f"{where}_placed_{offset}".replace("-", "minus")] += 1
+                cover["long_starts"] += place["long"]
+                _SEVEN_SAMPLE["one pulse per frame"] += item["seven_sample"]
                 if where != "idle" or offset in IDLE_PULSE_OFFSETS:
                     continue
                 what = f"placed {offset:+d} ticks from its first tick, outside " \
@@ -4919,6 +5808,22 @@ REPORTED_CASES = (
      [(309, 0), (336, 1), (355, 0), (384, 1), (460, 0), (535, 1), (611, 0), (686, 1),
       (913, 0), (988, 1)],
      1400, ((0x75, 309),)),
+    # Spec 4.3, "Long start": seven-sample start bits, each 0x8D (data bit 0
+    # high) with a high pulse from the clock of its start bit's third tick
+    # sample to that of its fifth; the filter never passes the start bit.
+    ("0x8D, a high pulse on the third to fifth of its start bit's seven tick samples; 8.020 "
+     "clocks a tick", 535_532_082,
+     _reported_frame(342, 8 * (1 << 32) / 535_532_082, 0x8D) + [(365, 1), (382, 0)],
+     1240, ((0x8D, 342),)),
+    ("0x8D, a high pulse on the third to fifth of its start bit's seven tick samples; 9.44 "
+     "clocks a tick, a start bit of 75 clocks", 454_975_349,
+     [(35, 0), (63, 1), (82, 0), (110, 1), (186, 0), (261, 1), (412, 0), (639, 1)],
+     1092, ((0x8D, 35),)),
+    ("0x8D, a high pulse on the third to fifth of its start bit's seven tick samples; 2.1 "
+     "clocks a tick, the low run before the pulse under two tick periods",
+     round((1 << 32) / 2.1),
+     [(109, 0), (114, 1), (119, 0), (125, 1), (142, 0), (159, 1), (193, 0), (243, 1)],
+     344, ((0x8D, 109),)),
 )
 # Model cycle of the reported cases' cycle 0, so that the adoption comes
 # after reset.
@@ -4931,9 +5836,11 @@ def _reported_check():
     the cases name (rx_i two cycles before the tick), sync rx_i two cycles
     later. Both implementations agree, and the records are the frames sent,
     no flags, each stamped with its own start edge (the edge register's
-    cycle less TsSyncLatency, spec 4.4). Returns per case the records
+    cycle less TsSyncLatency, spec 4.4): the seven-sample start bits too,
+    through the long start of spec 4.3. Returns per case the records
     [(data, timestamp, parity_err, framing_err, brk)], the starts [(cycle,
-    lead)] and the set cycles, in the cases' cycles."""
+    lead)], the long starts [(cycle, base, state entered)] and the set
+    cycles, in the cases' cycles."""
     from model.ot_types import ChCfg
     out = {}
     for name, inc, levels, end, sent in REPORTED_CASES:
@@ -4952,6 +5859,8 @@ def _reported_check():
         out[name] = dict(records=got,
                          starts=[(c - REPORTED_OFFSET, lead) for c, lead in model.starts],
                          sets=[c - REPORTED_OFFSET for c in model.set_cycles],
+                         long_starts=[(c - REPORTED_OFFSET, base, STATE_NAMES[state])
+                                      for c, base, state in model.long_starts],
                          false_starts=[c - REPORTED_OFFSET for c in model.false_starts])
     return out
 
@@ -4975,14 +5884,18 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     seven-sample start bit's example (_seven_sample_example_check), the
     start-bit sweep at 8.02 clocks a tick (_start_bit_sweep_check), low
     pulses on the idle line before three high tick samples
-    (_idle_three_high_check) and random streams with one pulse per frame
+    (_idle_three_high_check), seven-sample start bits at 2.05 to 9.44
+    clocks a tick with the long start held over an adoption too
+    (_seven_sample_check), pairs of low pulses on the idle line
+    (_idle_pulse_pair_check), the low-run measure against its definition
+    (_low_run_check) and random streams with one pulse per frame
     (_one_pulse_check); with ``defer`` the frames not as sent or outside a
     margin that the checks find (_stop_ref_check's and the findings,
-    _finding) are left in ``_self_check.not_as_sent`` for the caller to
-    fail on; the frames not as sent whose start bit is the seven-sample
-    start bit of spec 4.3's margins are left in ``_self_check.seven_sample``
-    (check, text) whether or not ``defer``, to count, not to fail on;
-    every 8x comparison also checks that frames behind
+    _finding), a seven-sample start bit's among them, are left in
+    ``_self_check.not_as_sent`` for the caller to fail on; the frames with
+    a seven-sample start bit decoded as sent are counted by check in
+    ``_self_check.seven_sample``; every 8x comparison also checks that
+    frames behind
     a frame with shift 0 behave as with S the last stop sample tick, and
     frames behind one whose Y is its Z as with S from the base edge
     (_shift_zero_check). The second set must exercise every
@@ -4994,7 +5907,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     rng = random.Random("rx-model-self-check")
     _DEFER[0] = defer
     del _FINDINGS[:]
-    del _SEVEN_SAMPLE[:]
+    _SEVEN_SAMPLE.clear()
     adopt_cover = Counter()
     for trial in range(count):
         oversample, pend, transitions, end = _random_trial(rng)
@@ -5071,6 +5984,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
         f"a high run from the clock before its first tick sample held the lock ({edge_cover})"
     _self_check.start_edge_cover = dict(edge_cover)
     _self_check.disabled_edge_cover = _disabled_edge_check()
+    _self_check.long_at_enable = _disabled_edge_check.long_at_enable
     _self_check.stop_pulse_cover = _stop_pulse_check()
     _self_check.back_to_back_cover = _back_to_back_check()
     _self_check.next_edge_cover = _next_edge_check()
@@ -5086,12 +6000,14 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     _self_check.seven_sample_example = _seven_sample_example_check()
     _self_check.start_bit_sweep_cover = _start_bit_sweep_check()
     _self_check.idle_three_high = _idle_three_high_check()
+    _self_check.seven_sample_cover = _seven_sample_check()
+    _self_check.idle_pulse_pair_cover = _idle_pulse_pair_check()
+    _self_check.low_run_cover = _low_run_check()
     _self_check.one_pulse_cover = _one_pulse_check()
     _self_check.not_as_sent = _stop_ref_check.not_as_sent + [
         f"{check}: {text}" for check, text in _FINDINGS]
     _self_check.findings_by_check = dict(Counter(check for check, _ in _FINDINGS))
-    _self_check.seven_sample = list(_SEVEN_SAMPLE)
-    _self_check.seven_sample_by_check = dict(Counter(check for check, _ in _SEVEN_SAMPLE))
+    _self_check.seven_sample = dict(_SEVEN_SAMPLE)
     _self_check.shift_zero_cover = dict(_shift_zero_check.cover)
     # The lead of every start of the random and start-edge streams against
     # the rule read directly is checked there too (below, on fresh runs).
@@ -5142,7 +6058,8 @@ if __name__ == "__main__":
         records = [(f"{data:#04x}", ts, *flags) for data, ts, *flags in result["records"]]
         print(f"reported case {name}: records (data, ts, parity_err, framing_err, brk) "
               f"{records}; starts (cycle, lead) {result['starts']}; set cycles "
-              f"{result['sets']}; false starts {result['false_starts']}")
+              f"{result['sets']}; false starts {result['false_starts']}; long starts (cycle, "
+              f"base, state entered) {result['long_starts']}")
     print(f"the stop-reference streams: {_self_check.stop_ref_cover}; the 8x runs against "
           f"S the last stop sample tick and S from the base edge: "
           f"{_self_check.shift_zero_cover}")
@@ -5153,7 +6070,8 @@ if __name__ == "__main__":
 
     print(f"stop reference example: records (data, ts, parity_err, framing_err, brk) "
           f"{records_of(example['records'])}; starts (cycle, lead) {example['starts']}; "
-          f"shifts {example['shifts']}; with S the last stop sample tick "
+          f"shifts {example['shifts']}; long starts (cycle, base, state) "
+          f"{example['long_starts']}; with S the last stop sample tick "
           f"{records_of(example['before'])}")
     bound = _self_check.stop_ref_bound_example
     print(f"stop reference bound example, frames {STOP_REF_BOUND_EXAMPLE[2]} and "
@@ -5165,16 +6083,21 @@ if __name__ == "__main__":
     seven = _self_check.seven_sample_example
     print(f"seven-sample start bit example: records (data, edge, parity_err, framing_err, "
           f"brk) {records_of(seven['records'])}; starts (cycle, lead) {seven['starts']}; "
-          f"false starts {seven['false_starts']}")
+          f"long starts (cycle, base, state) {seven['long_starts']}; false starts "
+          f"{seven['false_starts']}")
     print(f"the start-bit sweep: {_self_check.start_bit_sweep_cover}; idle pulse before "
-          f"three high tick samples: {_self_check.idle_three_high}; the one-pulse streams: "
-          f"{_self_check.one_pulse_cover}")
-    # The weakness spec 4.3's margins state: counted and shown, not failed on.
-    for check, text in _self_check.seven_sample:
-        print(f"seven-sample start bit, {check}: {text}")
-    print(f"frames not as sent with a seven-sample start bit (spec 4.3's margins, not "
-          f"checked): {len(_self_check.seven_sample)} (by check: "
-          f"{_self_check.seven_sample_by_check})")
+          f"three high tick samples: {_self_check.idle_three_high}; the seven-sample start "
+          f"bits: {_self_check.seven_sample_cover}; idle pulse pairs: "
+          f"{_self_check.idle_pulse_pair_cover}; the low-run measure: "
+          f"{_self_check.low_run_cover}; the one-pulse streams: {_self_check.one_pulse_cover}")
+    print(f"disabled-edge episodes whose low stretch at the enable is long (spec 4.6, from "
+          f"its first cycle, before the enable), with edge_lock clear and so no long start "
+          f"(spec 4.3), each frame checked as sent: "
+          f"{len(_self_check.long_at_enable)} (trial, enable cycle, the stretch's first cycle "
+          f"and its last long cycle): {_self_check.long_at_enable}")
+    print(f"frames with a seven-sample start bit decoded as sent (spec 4.3, \"Long start\"): "
+          f"{sum(_self_check.seven_sample.values())} (by check: {_self_check.seven_sample}); "
+          f"not as sent: any, among the findings below")
     for text in _self_check.not_as_sent:
         print(text)
     assert not _self_check.not_as_sent, (
