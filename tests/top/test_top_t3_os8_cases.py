@@ -1,9 +1,13 @@
-"""Target 3 at OVERSAMPLE 8 at the top level, in five fixed cases: a low pulse under two ticks
-in a last stop bit of seven tick samples after a 0 bit, 0xA5 right behind (8.020 and 9.44 clocks
-a tick), a high pulse under two ticks early in a start bit (3.3 and 9.44 clocks a tick), and one
-on the third to fifth tick samples of a start bit of seven (8.020 clocks a tick), the start bit
-that the margins of the spec's section 4.3 leave outside them. Lines bit-banged per cycle;
-records against the bytes sent and their start edges, trig_o and memory against the models.
+"""Target 3 at OVERSAMPLE 8 at the top level, in fixed cases: a low pulse under two ticks in a
+last stop bit of seven tick samples after a 0 bit, 0xA5 right behind (8.020 and 9.44 clocks a
+tick); a high pulse under two ticks early in a start bit (3.3 and 9.44 clocks a tick); one on
+exactly the third to fifth tick samples of a start bit of seven, with data bit 0 high, which the
+glitch filter never passes and the long start of the spec's section 4.3 starts (0xBF and 0x8D at
+8.020, 0x75 at 9.44 clocks a tick); and low pulses of 17 clock samples on an idle line at 8.020,
+under the two tick periods of the low-run measure (section 4.6), alone and less than three ticks
+before a frame. Lines bit-banged per cycle; tick samples against the grid the settings give from
+the arm; records against the bytes sent and their start edges, trig_o and memory against the
+models.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
@@ -71,10 +75,14 @@ def runs_of(line):
 
 
 # Each case: the increment; the frames (start edge in clocks, byte) and the
-# pulse; rx_i's runs where the case lists them (checked against the
+# pulses; rx_i's runs where the case lists them (checked against the
 # sender above); the tick samples of a window with their levels, the ticks
-# the pulse covers; the records (byte, timestamp) the bytes sent and their
-# start edges give, each a hit with no flag.
+# each pulse covers (within the stop or start bit where the case names
+# one) and those of any high run it names (its first and last cycle); the
+# records (byte, timestamp) the bytes sent and their start edges give, each
+# a hit with no flag; where the case gives them ("leads"), the ticks by
+# which each frame's first stop sample tick may lie after the timing
+# table's for the first tick of its start bit.
 CASES = {
     # Data bit 7 of 0x5A leaves the filter low; the pulse on the stop bit's
     # third to fifth tick samples keeps the filter from passing its high.
@@ -83,7 +91,7 @@ CASES = {
     "stop_pulse_8p020": {
         "inc": INC_8020,
         "frames": [(4.5, [FIRST_BYTE]), (967.2, [0x5A, FOLLOWER])],
-        "pulse": (1568, 1584, 0),
+        "pulses": [(1568, 1584, 0)],
         "runs": [(968, 0), (1096, 1), (1160, 0), (1224, 1), (1353, 0), (1417, 1), (1481, 0),
                  (1545, 1), (1568, 0), (1585, 1), (1609, 0), (1673, 1), (1738, 0), (1802, 1),
                  (1866, 0), (1994, 1), (2058, 0), (2123, 1)],
@@ -92,7 +100,7 @@ CASES = {
         "ticks": [(1536, 0), (1544, 0), (1552, 1), (1560, 1), (1568, 0), (1576, 0), (1584, 0),
                   (1592, 1), (1600, 1), (1609, 0), (1617, 0)],
         "stop_bit": (1545, 1608),
-        "pulse_ticks": [1568, 1576, 1584],
+        "pulse_ticks": [[1568, 1576, 1584]],
         "records": [(FIRST_BYTE, 5), (0x5A, 968), (FOLLOWER, 1609)],
     },
     # The same at 9.44: 0x5A's edge in (940.32, 940.8] puts its stop bit at
@@ -100,34 +108,36 @@ CASES = {
     "stop_pulse_9p44": {
         "inc": INC_944,
         "frames": [(4.5, [FIRST_BYTE]), (940.5, [0x5A, FOLLOWER])],
-        "pulse": (1649, 1667, 0),
+        "pulses": [(1649, 1667, 0)],
         "anchors": [(941, 0), (1621, 1), (1649, 0), (1668, 1), (1696, 0)],
         "window": (1621, 1695),
         "ticks": [(1630, 1), (1639, 1), (1649, 0), (1658, 0), (1667, 0), (1677, 1), (1686, 1)],
         "stop_bit": (1621, 1695),
-        "pulse_ticks": [1649, 1658, 1667],
+        "pulse_ticks": [[1649, 1658, 1667]],
         "records": [(FIRST_BYTE, 5), (0x5A, 941), (FOLLOWER, 1696)],
     },
     # A pulse over the first three tick samples after the start edge.
     "start_pulse_3p3": {
         "inc": INC_330,
         "frames": [(82.5, [0x8D])],
-        "pulse": (86, 92, 1),
+        "pulses": [(86, 92, 1)],
         "runs": [(83, 0), (86, 1), (93, 0), (109, 1), (136, 0), (162, 1), (215, 0), (294, 1)],
         "runs_from": 0,
         "window": (82, 122),
         "ticks": [(82, 1), (86, 1), (89, 1), (92, 1), (96, 0), (99, 0), (102, 0), (105, 0),
                   (109, 1), (112, 1), (115, 1), (119, 1), (122, 1)],
         "start_bit": (83, 108),
-        "pulse_ticks": [86, 89, 92],
+        "pulse_ticks": [[86, 89, 92]],
         "records": [(0x8D, 83)],
     },
     # A pulse that leaves the first low tick sample in place and delays the
-    # filter's flip; the re-qualification's low votes begin after it.
+    # filter's flip; the re-qualification's low votes begin after it. The
+    # low run before it (309..335, 26 clocks > 2P = 18.88) is long, so the
+    # long start comes after tick 336 (A + 2) with base 2, before the flip.
     "start_pulse_9p44": {
         "inc": INC_944,
         "frames": [(308.1, [0x75])],
-        "pulse": (336, 354, 1),
+        "pulses": [(336, 354, 1)],
         "runs": [(309, 0), (336, 1), (355, 0), (384, 1), (460, 0), (535, 1), (611, 0), (686, 1),
                  (913, 0), (988, 1)],
         "runs_from": 0,
@@ -135,23 +145,26 @@ CASES = {
         "ticks": [(308, 1), (317, 0), (327, 0), (336, 1), (346, 1), (355, 0), (365, 0), (374, 0),
                   (384, 1), (393, 1)],
         "start_bit": (309, 383),
-        "pulse_ticks": [336, 346],
+        "pulse_ticks": [[336, 346]],
         "records": [(0x75, 309)],
     },
     # A start bit of seven tick samples (its edge on the clock after the
     # first tick of a nine-clock gap) with a pulse on exactly its third to
     # fifth: the filter's count goes 2, 1, 2, 3, 3, 2, 1 and back up in
-    # data bit 0, so it never flips before data bit 0, and with data bit 0
-    # high the frame gets no start (spec 4.3, margins). rx_i is the
-    # shape's synchronized line (0 from 4819, 1 from 4843, 0 from 4860, 1
-    # from 4883, 0 from 5268, 1 from 5332, on a grid whose nine-clock gap
-    # ends at 4827) two cycles earlier, the synchronizer's latency, and one
-    # tick period earlier still, for this bench's grid, whose gap ends at
-    # 4817: an edge in (4808, 4808.84] gives the runs listed.
+    # data bit 0, so it never flips before data bit 0; with data bit 0
+    # high only the long start starts the frame (spec 4.3): the low run
+    # before the pulse (24 clock samples) is long, so the start comes after
+    # the start bit's third tick with base 2, the timing of a clean start.
+    # rx_i is the shape's synchronized line (0 from 4819, 1 from 4843, 0
+    # from 4860, 1 from 4883, 0 from 5268, 1 from 5332, on a grid whose
+    # nine-clock gap ends at 4827) two cycles earlier, the synchronizer's
+    # latency, and one tick period earlier still, for this bench's grid,
+    # whose gap ends at 4817: an edge in (4808, 4808.84] gives the runs
+    # listed.
     "start_pulse_seven_8p020": {
         "inc": INC_8020,
         "frames": [(4808.5, [0xBF])],
-        "pulse": (4833, 4849, 1),
+        "pulses": [(4833, 4849, 1)],
         "runs": [(4809, 0), (4833, 1), (4850, 0), (4873, 1), (5258, 0), (5322, 1)],
         "runs_from": 0,
         "window": (4808, 4881),
@@ -159,8 +172,103 @@ CASES = {
                   (4865, 0), (4873, 1), (4881, 1)],
         "start_bit": (4809, 4872),
         "start_samples": 7,
-        "pulse_ticks": [4833, 4841, 4849],
+        "pulse_ticks": [[4833, 4841, 4849]],
         "records": [(0xBF, 4809)],
+    },
+    # The same shape in 0x8D (data bit 0 high, as in 0xBF), its edge in
+    # (341.2, 341.52] (bit k from ceil(edge + 64.16 k)). The start bit
+    # 342..405 holds the seven tick samples 349..397 (ticks 341 and 406 just
+    # outside it); the pulse of 17 clock samples covers 365, 373 and 381.
+    # The low run before it (342..364, 23 clock samples, 22 clocks > 2P =
+    # 16.04) is long from 359, so the long start comes in the cycle after
+    # tick 365 (A + 2) with base 2: placed as a clean start, its first stop
+    # sample tick where the timing table puts it for the start edge.
+    "start_pulse_seven_8d_8p020": {
+        "inc": INC_8020,
+        "frames": [(341.5, [0x8D])],
+        "pulses": [(365, 381, 1)],
+        "runs": [(342, 0), (365, 1), (382, 0), (406, 1), (470, 0), (534, 1), (663, 0),
+                 (855, 1)],
+        "runs_from": 0,
+        "window": (341, 414),
+        "ticks": [(341, 1), (349, 0), (357, 0), (365, 1), (373, 1), (381, 1), (389, 0),
+                  (397, 0), (406, 1), (414, 1)],
+        "start_bit": (342, 405),
+        "start_samples": 7,
+        "pulse_ticks": [[365, 373, 381]],
+        "leads": (0,),
+        "records": [(0x8D, 342)],
+    },
+    # At 9.44 clocks a tick: 0x75, its edge in (270, 270.32] (bit k from
+    # ceil(edge + 75.52 k)). The start bit 271..345 holds the seven tick
+    # samples 280..336 (ticks 270 and 346 just outside it); the pulse of 19
+    # clock samples covers 299, 308 and 317. The low run before it (271..298,
+    # 28 clock samples, 27 clocks > 2P = 18.88) is long from 290: the long
+    # start after tick 299 (A + 2), base 2, as above.
+    "start_pulse_seven_75_9p44": {
+        "inc": INC_944,
+        "frames": [(270.05, [0x75])],
+        "pulses": [(299, 317, 1)],
+        "runs": [(271, 0), (299, 1), (318, 0), (346, 1), (422, 0), (497, 1), (573, 0),
+                 (648, 1), (875, 0), (950, 1)],
+        "runs_from": 0,
+        "window": (270, 355),
+        "ticks": [(270, 1), (280, 0), (289, 0), (299, 1), (308, 1), (317, 1), (327, 0),
+                  (336, 0), (346, 1), (355, 1)],
+        "start_bit": (271, 345),
+        "start_samples": 7,
+        "pulse_ticks": [[299, 308, 317]],
+        "leads": (0,),
+        "records": [(0x75, 271)],
+    },
+    # An idle line: two low pulses of 17 clock samples (16 clocks from the
+    # first to the last, under 2P = 16.04, so never long), the first on the
+    # three tick samples 205, 213, 221 (from the clock of the first to the
+    # clock of the third), the second on the two 253, 261, with exactly the
+    # three high tick samples 229, 237, 245 between them. The filter never
+    # passes either pulse and no long start arms: nothing is recorded and
+    # trig_o stays low.
+    "idle_pulses_8p020": {
+        "inc": INC_8020,
+        "frames": [],
+        "pulses": [(205, 221, 0), (247, 263, 0)],
+        "runs": [(205, 0), (222, 1), (247, 0), (264, 1)],
+        "runs_from": 0,
+        "window": (197, 269),
+        "ticks": [(197, 1), (205, 0), (213, 0), (221, 0), (229, 1), (237, 1), (245, 1),
+                  (253, 0), (261, 0), (269, 1)],
+        "pulse_ticks": [[205, 213, 221], [253, 261]],
+        "high_runs": [((222, 246), [229, 237, 245])],
+        "records": [],
+    },
+    # One such pulse (220..236, on the two tick samples 221, 229; its last
+    # clock the one before tick 237), a high run of exactly the three tick
+    # samples 237, 245, 253 (from the clock of the first to the clock of the
+    # third, no clock beyond them), then 0x8D with its edge in (253.2,
+    # 253.52]. The high run is not one the filter passes, so the edge
+    # register stays locked from the pulse's edge (spec 4.4: high_early 0,
+    # high_ticks 3 only in the cycle the start bit is already low): the
+    # pulse's edge, less than three ticks before the start edge, is the
+    # frame's start edge and timestamp. The filter flips on the start bit's
+    # third tick sample, 277 (E), seven ticks after the pulse's first tick
+    # sample 221: age 7, est = min(7, max(4, 5)) = 5, so the samples are
+    # placed for tick E - 5 = 237, three ticks before the start bit's first
+    # tick 261 (spec 4.3, margins: -3..0 for a low pulse on an idle line
+    # just before the edge); the data bits are clean and hold.
+    "idle_pulse_then_8d_8p020": {
+        "inc": INC_8020,
+        "frames": [(253.5, [0x8D])],
+        "pulses": [(220, 236, 0)],
+        "runs": [(220, 0), (237, 1), (254, 0), (318, 1), (382, 0), (446, 1), (575, 0),
+                 (767, 1)],
+        "runs_from": 0,
+        "window": (213, 277),
+        "ticks": [(213, 1), (221, 0), (229, 0), (237, 1), (245, 1), (253, 1), (261, 0),
+                  (269, 0), (277, 0)],
+        "pulse_ticks": [[221, 229]],
+        "high_runs": [((237, 253), [237, 245, 253])],
+        "leads": (-3,),
+        "records": [(0x8D, 220)],
     },
 }
 
@@ -169,8 +277,9 @@ async def run_case(dut, name):
     """Channel 0 at the case's increment, 8N1, every frame a hit, pre_depth
     1, PULSE mode, a 32 KB ring at 0, memory always ready; rx_i as the case
     gives it. Memory: the bytes sent, each a hit with no flag, stamped with
-    its start edge (spec 4.4); trig_o one clock per frame, TRIG_DELAY clocks
-    after its first stop sample tick as the models place it; memory and
+    its start edge (spec 4.4), and nothing for a line with no frame; trig_o
+    one clock per frame, TRIG_DELAY clocks after its first stop sample tick
+    as the models place it, and low throughout without a frame; memory and
     trig_o cycle by cycle against the models."""
     case = CASES[name]
     inc = case["inc"]
@@ -178,9 +287,11 @@ async def run_case(dut, name):
     bit_clocks = OVERSAMPLE * tick_clocks
     edges = edges_of(case["frames"], bit_clocks)
     sent = [byte for _, byte in edges]
-    last_edge = edges[-1][0]
-    line = sender_line(case["frames"], [case["pulse"]], bit_clocks,
-                       math.ceil(last_edge + (FRAME_BITS + 1) * bit_clocks))
+    pulses = case["pulses"]
+    # The line to a bit time after the last frame's stop bit or pulse.
+    end = max([math.ceil(edge + (FRAME_BITS + 1) * bit_clocks) for edge, _ in edges]
+              + [math.ceil(last + 1 + bit_clocks) for _, last, _ in pulses])
+    line = sender_line(case["frames"], pulses, bit_clocks, end)
     runs = runs_of(line)
     # The listed rx_i is that of a sender at the nominal rate.
     if "runs" in case:
@@ -217,8 +328,9 @@ async def run_case(dut, name):
                                                                          baud_inc=inc)
 
     # The stimulus is the one meant, on the recorded line: rx_i cycle by
-    # cycle, the tick samples of the window with their levels, and the ticks
-    # the pulse covers.
+    # cycle, the tick samples of the window with their levels (the grid the
+    # settings give from the arm), and the ticks each pulse and high run
+    # covers.
     def rx_at(stamp):
         return meta.at(sample_cycle(stamp))
     recorded = [rx_at(stamp) for stamp in range(len(line))]
@@ -230,22 +342,33 @@ async def run_case(dut, name):
     first, last = case["window"]
     seen = [(stamp, rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
     assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
-    bit_first, bit_last = case.get("stop_bit") or case["start_bit"]
-    in_bit = [stamp for stamp in tick_stamps if bit_first <= stamp <= bit_last]
-    pulse_first, pulse_last, _ = case["pulse"]
-    covered = [stamp for stamp in in_bit if pulse_first <= stamp <= pulse_last]
-    assert covered == case["pulse_ticks"], \
-        f"{name}: the pulse {pulse_first}..{pulse_last} covers tick samples {covered}"
-    if "stop_bit" in case:
-        assert len(in_bit) == 7 and covered == in_bit[2:5], \
-            f"{name}: stop bit tick samples {in_bit}, pulse on {covered}"
-    if "start_samples" in case:
-        assert len(in_bit) == case["start_samples"] and covered == in_bit[2:5], \
-            f"{name}: start bit tick samples {in_bit}, pulse on {covered}"
-    dut._log.info("%s: %.3f clocks a tick, 2P = %.2f; pulse %d..%d (%d clock samples) on tick "
-                  "samples %s of %s; timestamps of cycles from %d", name, tick_clocks,
-                  2 * tick_clocks, pulse_first, pulse_last, pulse_last - pulse_first + 1,
-                  covered, in_bit, ts_zero)
+    bit = case.get("stop_bit") or case.get("start_bit")
+    in_bit = [stamp for stamp in tick_stamps if bit is None or bit[0] <= stamp <= bit[1]]
+    assert len(case["pulse_ticks"]) == len(pulses)
+    for (pulse_first, pulse_last, _), want_ticks in zip(pulses, case["pulse_ticks"]):
+        covered = [stamp for stamp in in_bit if pulse_first <= stamp <= pulse_last]
+        assert covered == want_ticks, \
+            f"{name}: the pulse {pulse_first}..{pulse_last} covers tick samples {covered}"
+        dut._log.info("%s: %.3f clocks a tick, 2P = %.2f; pulse %d..%d (%d clock samples) on "
+                      "tick samples %s; timestamps of cycles from %d", name, tick_clocks,
+                      2 * tick_clocks, pulse_first, pulse_last, pulse_last - pulse_first + 1,
+                      covered, ts_zero)
+    if bit is not None:
+        covered = case["pulse_ticks"][0]
+        samples = 7 if "stop_bit" in case else case.get("start_samples")
+        if samples is not None:
+            assert len(in_bit) == samples and covered == in_bit[2:5], \
+                f"{name}: {'stop' if 'stop_bit' in case else 'start'} bit tick samples " \
+                f"{in_bit}, pulse on {covered}"
+        dut._log.info("%s: the %s bit %d..%d holds tick samples %s", name,
+                      "stop" if "stop_bit" in case else "start", bit[0], bit[1], in_bit)
+    for (run_first, run_last), want_ticks in case.get("high_runs", ()):
+        assert all(line[c] for c in range(run_first, run_last + 1)) and \
+            not line[run_first - 1] and not line[run_last + 1], \
+            f"{name}: rx_i is not high exactly in {run_first}..{run_last}"
+        covered = [stamp for stamp in tick_stamps if run_first <= stamp <= run_last]
+        assert covered == want_ticks, \
+            f"{name}: the high run {run_first}..{run_last} covers tick samples {covered}"
 
     # The design against the models first (memory, trig_o, the bus), so that
     # records not as sent are the models' as well.
@@ -274,12 +397,12 @@ async def run_case(dut, name):
     # stop sample tick the model places; that tick as the timing table of
     # spec 4.3 places it from the frame's own start edge (its first tick,
     # whatever it samples), +0..+2 ticks for a pulse in the start bit
-    # (spec 4.3, margins).
+    # (spec 4.3, margins), or the case's own placement.
     frames = pred.frames[0]
     assert [f.data for f in frames] == sent, \
         f"{name}: the model's frames {[hex(f.data) for f in frames]}, sent {[hex(b) for b in sent]}"
     stop_ticks = [f.stop_tick_cycle for f in frames]
-    leads = (0, 1, 2) if "start_bit" in case else (0,)
+    leads = case.get("leads", (0, 1, 2) if "start_bit" in case else (0,))
     lates = []
     for frame in frames:
         late = ticks.index(frame.stop_tick_cycle) - first_tick[frame.data] - STOP_TICK
@@ -293,7 +416,7 @@ async def run_case(dut, name):
     assert rises == want_rises and all(not trig[n + 1] for n in rises), (
         f"{name}: trig_o rises at {rises}, expected one clock at {want_rises} ({TRIG_DELAY} "
         f"after the first stop sample ticks {stop_ticks})")
-    assert end_cycle > stop_ticks[-1] + 2 * TRIG_DELAY
+    assert not stop_ticks or end_cycle > stop_ticks[-1] + 2 * TRIG_DELAY
     dut._log.info("%s: records %s; first stop sample ticks at timestamps %s, %s ticks from the "
                   "timing table's", name, [rec_str(rec) for rec in got],
                   [t - ts_zero for t in stop_ticks], lates)
@@ -331,5 +454,38 @@ async def t3_os8_start_pulse_9p44(dut):
 async def t3_os8_start_pulse_seven_8p020(dut):
     """8.020 clocks a tick: 0xBF with a start bit of seven tick samples and a high pulse of 17
     clock samples on exactly its third to fifth, where the filter does not flip before data bit
-    0. Record 0xBF at 4809, as sent."""
+    0 and the long start starts the frame. Record 0xBF at 4809, as sent."""
     await run_case(dut, "start_pulse_seven_8p020")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_pulse_seven_8d_8p020(dut):
+    """8.020 clocks a tick: 0x8D with a start bit of seven tick samples (342..405) and a high
+    pulse of 17 clock samples (365..381) on exactly its third to fifth; data bit 0 high. The
+    long start, placed as a clean start: record 0x8D at 342, a hit, no flag."""
+    await run_case(dut, "start_pulse_seven_8d_8p020")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_pulse_seven_75_9p44(dut):
+    """9.44 clocks a tick: 0x75 with a start bit of seven tick samples (271..345) and a high
+    pulse of 19 clock samples (299..317) on exactly its third to fifth; data bit 0 high. The
+    long start, placed as a clean start: record 0x75 at 271, a hit, no flag."""
+    await run_case(dut, "start_pulse_seven_75_9p44")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_idle_pulses_8p020(dut):
+    """8.020 clocks a tick, an idle line: low pulses of 17 clock samples on three tick samples
+    and then on two, three high tick samples apart, under the two tick periods of the low-run
+    measure. No record; trig_o never rises."""
+    await run_case(dut, "idle_pulses_8p020")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_idle_pulse_then_8d_8p020(dut):
+    """8.020 clocks a tick: a low pulse of 17 clock samples (220..236, two tick samples), a high
+    run of exactly three tick samples, then 0x8D. Record 0x8D stamped 220, the pulse's edge (a
+    pulse less than three ticks before the start edge makes the start edge), a hit, no flag;
+    its samples three ticks early, as the estimate places them."""
+    await run_case(dut, "idle_pulse_then_8d_8p020")

@@ -8,7 +8,7 @@ every frame checked against the receiver and trigger models, cycle for cycle.
 """
 BUILD = {
     "toplevel": "tb_ot_channel",
-    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/common/ot_sync_2ff.sv", "rtl/uart/ot_tick_gen.sv",
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/common/ot_sync_2ff.sv", "rtl/uart/ot_tick_gen.sv", "rtl/uart/ot_low_run.sv",
                 "rtl/uart/ot_glitch_filter.sv", "rtl/uart/ot_uart_rx.sv", "rtl/uart/ot_trig_match.sv",
                 "rtl/uart/ot_channel.sv", "tests/unit/tb_ot_channel.sv"],
     "variants": [{"name": "os16", "parameters": {"OVERSAMPLE": 16}},

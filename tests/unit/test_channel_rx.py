@@ -5,7 +5,7 @@ the bytes sent. Each test's docstring names its cover points.
 """
 BUILD = {
     "toplevel": "tb_ot_channel",
-    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/common/ot_sync_2ff.sv", "rtl/uart/ot_tick_gen.sv",
+    "sources": ["rtl/common/ot_pkg.sv", "rtl/uart/ot_uart_pkg.sv", "rtl/common/ot_sync_2ff.sv", "rtl/uart/ot_tick_gen.sv", "rtl/uart/ot_low_run.sv",
                 "rtl/uart/ot_glitch_filter.sv", "rtl/uart/ot_uart_rx.sv", "rtl/uart/ot_trig_match.sv",
                 "rtl/uart/ot_channel.sv", "tests/unit/tb_ot_channel.sv"],
     "variants": [
@@ -30,6 +30,10 @@ BUILD = {
         {"name": "t3_start_runs_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_start_runs_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_stop_set_os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_seven_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_seven_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_seven_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_idle_os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
     ],
     "timeout_s": 1500,
 }
@@ -48,7 +52,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.uart import UartSource
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, baud_inc_for
-from model.rx_model import PhaseAccumulator, RxModel
+from model.rx_model import DATA, START, STATE_NAMES, PhaseAccumulator, RxModel
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 VARIANT = os.environ.get("OT_TEST_VARIANT", "os16")
@@ -277,6 +281,7 @@ class ChannelBench:
         self.model_starts = model.starts
         self.model_stop_high_line_low = model.stop_high_line_low
         self.model_set_cycles = model.set_cycles
+        self.model_long_starts = model.long_starts
         return expected
 
     def source(self, bits, stop_bits, bit_ns):
@@ -2339,6 +2344,475 @@ async def t3_stop_set_sweep_115200_os8(dut):
     the tick phases T3_SET_115200_PHASES."""
     await t3_stop_set_sweep(dut, "115200", T3_SET_115200_PHASES,
                             "channel-rx-t3-stop-set-115200-os8")
+
+
+# -------- T3 at 8x, a start bit of seven tick samples (spec 4.3 "Long start", 4.6)
+# Where the tick period is not a whole number of clocks a start bit can hold
+# seven tick samples (t3_short_place; its edge comes in the cycle after a
+# tick). A high pulse under two ticks on exactly its third to fifth leaves
+# two low tick samples either side of it, so the filter never passes the
+# start bit; the receiver starts such a frame from the low run that lasted
+# two tick periods (spec 4.3, "Long start"). The sweep puts, in every start
+# bit of seven tick samples that the tick pattern allows, one high pulse of
+# every length 1..ceil(2P) on each three consecutive of its tick samples
+# (first to third, .., fifth to seventh): from the clock of the first, and
+# ending on the clock of the third, so that it covers all three where its
+# length reaches from the one to the other (at floor(2P) + 1 clock samples
+# on three ticks that span floor(2P) clocks). Each pulse comes with data bit
+# 0 high and with it low, once after an idle gap of T3_START_GAP_BITS bit
+# times with a clean frame right behind it, and once right behind a clean
+# frame sent after the idle gap, with a clean frame right behind it again.
+T3_SEVEN_WINDOWS = 5
+T3_SEVEN_ANCHORS = ("first", "third")
+
+
+def t3_seven_places(grid, earliest, period):
+    """The places in the tick pattern (t3_short_place) of the start edges
+    from cycle ``earliest`` on, up to T3_SCAN_CYCLES, whose start bit holds
+    OS - 1 tick samples."""
+    return sorted({place for place in (t3_short_place(grid, cycle, math.floor(OS * period))
+                                       for cycle in range(earliest, earliest + T3_SCAN_CYCLES))
+                   if place})
+
+
+def t3_seven_combos(places, limit):
+    """(place, first tick sample of the three, anchor, offset from the edge's
+    cycle, clock samples) of the seven-sample sweep, a pulse that two
+    windows or anchors give alike once."""
+    combos, seen = [], set()
+    for place in places:
+        ticks = place[1][1]
+        for window in range(T3_SEVEN_WINDOWS):
+            for length in range(1, limit + 1):
+                for anchor in T3_SEVEN_ANCHORS:
+                    offset = ticks[window] if anchor == "first" else ticks[window + 2] - length + 1
+                    if (place, offset, length) not in seen:
+                        seen.add((place, offset, length))
+                        combos.append((place, window, anchor, offset, length))
+    return combos
+
+
+def t3_lead_time(bench, grid, earliest, place, bit_ps, rng):
+    """The start time of a clean 8N1 frame whose synchronized start edge
+    comes from cycle ``earliest`` on and whose stop bit ends where a start
+    edge at ``place`` (t3_short_place) begins: the first such edge in the
+    tick pattern for which one of T3_EDGE_NS (tried in random order) gives
+    that start bit of OS - 1 tick samples."""
+    edge = earliest + math.ceil(10 * bit_ps / PERIOD_PS)
+    while True:
+        edge = t3_cycle_at(grid, edge, place[1], OS)
+        for ns in rng.sample(T3_EDGE_NS, len(T3_EDGE_NS)):
+            lead_ps = t3_off_clock(bench, t3_time_for(bench, edge, ns) - 10 * bit_ps)
+            behind_ps = t3_edges(bench, lead_ps, bit_ps, 10)[0][10]
+            lead_sync, behind_sync = (t3_edges(bench, start, bit_ps, 1)[1]
+                                      for start in (lead_ps, behind_ps))
+            if (lead_sync[0] >= earliest and behind_sync[0] == edge and
+                    t3_short_place(grid, edge, behind_sync[1] - behind_sync[0]) == place):
+                return lead_ps
+        edge += 1
+
+
+def t3_run_is_long(increment, first, last):
+    """Spec 4.6: whether a low run of the synchronized line from cycle
+    ``first`` to cycle ``last`` has lasted two tick periods in ``last``."""
+    return (last - first) * increment >= 1 << (ACC_W_PARAM + 1)
+
+
+def t3_record_fields(frame):
+    """A record's data, parity error, framing error, break, trigger, gap and
+    timestamp."""
+    return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.trigger,
+            frame.gap, frame.ts)
+
+
+async def t3_seven_sweep(dut, tick, seed, base_seven=False):
+    """8N1 frames at the nominal rate (tick period ``tick`` clocks, idle_gap
+    1, the framing and break triggers on): at every place in the tick
+    pattern whose start bit holds seven tick samples, a high pulse of every
+    length 1..ceil(2P) on each three consecutive of its tick samples, from
+    the clock of the first and ending on the clock of the third (T3_SEVEN_*),
+    with data bit 0 high and low; each after an idle gap with a clean frame
+    right behind it, and each right behind a clean frame with a clean frame
+    right behind it. Against the bytes sent: each frame gives one record,
+    with its data, no parity error, framing error, break or trigger, the
+    gap flag 1 after the idle gap and 0 for a clean frame right behind a
+    frame, and the timestamp of its own start edge (ts one more than the
+    cycle in which the synchronized line first shows it, in this harness);
+    every frame and hit also as the model gives it. The gap flag of a frame
+    with a pulse right behind a frame is the model's alone: the ticks of
+    its start bit before a flip that the pulse delays count as idle (spec
+    4.3, "Idle gap"), those before a long start with base 3 or more do not.
+    With ``base_seven`` the tick pattern must give start bits whose low run
+    before a pulse on the third to fifth tick samples is not long (spec
+    4.6): the run after the pulse starts the frame, straight to DATA (spec
+    4.3, "Which edge Y is")."""
+    rng = random.Random(seed)
+    increment = t3_increment(tick)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
+                                                   trig_break_en=1, idle_gap=1)
+    limit = math.ceil(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    places = t3_seven_places(grid, earliest, period)
+    combos = t3_seven_combos(places, limit)
+    expected, starts, described = [], [], []
+    covered_by = {}             # (pass, tick samples covered) -> pulses
+    exact, short_run = {}, {}   # pass -> pulses on exactly the third to fifth (short run before)
+    gap_set = {}                # tick samples covered -> frames with a pulse right behind
+                                # a frame whose gap flag is 1
+
+    async def send_frame(start_ps, role, gap_flag, combo=None, bit0=None):
+        """One frame from start_ps, with the pulse of ``combo`` if given, its
+        gap flag ``gap_flag`` (None: the model's); returns its bit edges and
+        their synchronized cycles."""
+        edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, 10)
+        edge = sync_edges[0]
+        data = rng.getrandbits(8)
+        pulses, covered, low_from = [], (), edge
+        if combo is not None:
+            place, window, anchor, offset, length = combo
+            assert t3_short_place(grid, edge, sync_edges[1] - edge) == place, (combo, edge)
+            data = data & 0xFE | bit0
+            first = edge + offset
+            ticks = t3_bit_samples(grid, sync_edges, 0)
+            covered = tuple(k for k, cycle in enumerate(ticks) if first <= cycle < first + length)
+            # Under two ticks: three tick samples only from the first's clock to the third's.
+            assert len(covered) < 3 or (ticks[covered[0]] == first and
+                                        ticks[covered[2]] == first + length - 1), (combo, ticks)
+            assert first + length + 1 <= sync_edges[1], (combo, sync_edges[:2])
+            pulses.append((first, length))
+            key = role.split()[0]
+            covered_by[(key, covered)] = covered_by.get((key, covered), 0) + 1
+            if covered == (2, 3, 4):
+                exact[key] = exact.get(key, 0) + 1
+                if not t3_run_is_long(increment, edge, first - 1):
+                    short_run[key] = short_run.get(key, 0) + 1
+            if first == edge:
+                low_from = first + length     # the line shows the edge at the pulse's end
+        await t3_drive(bench, zip(edge_times, t3_bits(data)), pulses)
+        # ts_i holds cycle + 1 in this harness (tb_ot_channel).
+        expected.append((data, 0, 0, 0, 0, gap_flag, low_from + 1))
+        starts.append(edge)
+        described.append((role, combo and combo[1:], covered, pulses, data & 1))
+        return edge_times, sync_edges
+
+    for combo in combos:
+        for bit0 in (1, 0):
+            start_ps = t3_short_time(bench, grid, earliest, combo[0], bit_ps, rng)
+            edge_times, _ = await send_frame(start_ps, "gap", 1, combo, bit0)
+            _, sync_edges = await send_frame(edge_times[10], "gap, frame behind", 0)
+            earliest = sync_edges[10] + gap
+    for combo in combos:
+        for bit0 in (1, 0):
+            lead_ps = t3_lead_time(bench, grid, earliest, combo[0], bit_ps, rng)
+            lead_times, _ = await send_frame(lead_ps, "behind, clean frame before", 1)
+            edge_times, _ = await send_frame(lead_times[10], "behind", None, combo, bit0)
+            _, sync_edges = await send_frame(edge_times[10], "behind, frame behind", 0)
+            earliest = sync_edges[10] + gap
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    for index, got in enumerate(received):
+        if expected[index][5] is None and len(got) == 1:
+            expected[index] = expected[index][:5] + (got[0].gap,) + expected[index][6:]
+            if got[0].gap:
+                covered = described[index][2]
+                gap_set[covered] = gap_set.get(covered, 0) + 1
+    wrong = [index for index, got in enumerate(received)
+             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
+    wrong_by = {}
+    for index in wrong:
+        role, _, covered, _, bit0 = described[index]
+        key = (role, covered, bit0)
+        wrong_by[key] = wrong_by.get(key, 0) + 1
+    label = f"T3 seven-sample start bit {OS}x, P {period:.3f}"
+    pulse_frames = sum(1 for item in described if item[1] is not None)
+    dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples "
+                  "(tick phase, clocks to its %d ticks from the edge on): %s; %d pulses of 1..%d "
+                  "clock samples (ceil(2P) = %d) on three consecutive of its tick samples, each "
+                  "with data bit 0 high and low, after an idle gap of %d bit times and right "
+                  "behind a clean frame: %d frames, %d with a pulse; pulses by (pass, tick "
+                  "samples covered): %s; on exactly the third to fifth, by pass: %s, of them "
+                  "with the low run before the pulse not long (spec 4.6): %s; %d records, %d "
+                  "frames not as sent (data, flags, gap flag or timestamp) by (frame, tick "
+                  "samples covered, data bit 0): %s; frames with a pulse right behind a frame "
+                  "whose gap flag is 1, by tick samples covered: %s", label, len(places), OS - 1,
+                  OS,
+                  [place[1] for place in places], len(combos), limit, limit, T3_START_GAP_BITS,
+                  len(expected), pulse_frames, dict(sorted(covered_by.items())),
+                  dict(sorted(exact.items())), dict(sorted(short_run.items())),
+                  len(bench.frames), len(wrong), dict(sorted(wrong_by.items())),
+                  dict(sorted(gap_set.items())))
+    for index in wrong[:6]:
+        near = [(cycle, t3_record_fields(frame)) for cycle, frame in bench.frames
+                if starts[index] <= cycle < (starts + [math.inf] * 2)[index + 2]]
+        dut._log.warning("%s: frame %d (%s, combination (first tick sample of three, anchor, "
+                         "offset, length) %s, tick samples covered %s, pulse (first cycle, clock "
+                         "samples) %s), sync_i start edge in cycle %d, sent (data, parity, "
+                         "framing, break, trigger, gap, ts) %s; records (valid from cycle, "
+                         "fields) up to the next frame's end: %s", label, index,
+                         described[index][0], described[index][1], described[index][2],
+                         described[index][3], starts[index], expected[index], near)
+    assert places, f"{label}: no start bit of {OS - 1} tick samples in the tick pattern"
+    assert all(exact.get(key) for key in ("gap", "behind")), \
+        f"{label}: no pulse on exactly the third to fifth tick samples: {exact}"
+    if base_seven:
+        assert all(short_run.get(key) for key in ("gap", "behind")), \
+            f"{label}: no low run before such a pulse that is not long: {short_run}"
+    # The design against the model first, so that frames not as sent are
+    # the model's as well.
+    bench.check(label)
+    assert len(bench.frames) == len(expected), \
+        f"{label}: {len(bench.frames)} records for {len(expected)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
+    long_by = {}
+    for _, base, state in bench.model_long_starts:
+        key = (base, STATE_NAMES[state])
+        long_by[key] = long_by.get(key, 0) + 1
+    dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
+                  "state): %s", label, len(expected), dict(sorted(long_by.items())))
+    states = {state for _, _, state in bench.model_long_starts}
+    assert START in states, f"{label}: no long start to START"
+    if base_seven:
+        assert DATA in states, f"{label}: no long start straight to DATA"
+
+
+@only("t3_seven_os8_a", timeout_time=1500, timeout_unit="ms")
+async def t3_seven_sweep_8p02_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 8.020 clocks (baud_inc
+    535,532,082): in every start bit of seven tick samples, a high pulse of
+    every length 1..17 clock samples on each three consecutive of its tick
+    samples, data bit 0 high and low, after an idle gap and right behind a
+    clean frame, a clean frame right behind each (t3_seven_sweep)."""
+    await t3_seven_sweep(dut, 8.02, "channel-rx-t3-seven-8p02-os8")
+
+
+@only("t3_seven_os8_b", timeout_time=1500, timeout_unit="ms")
+async def t3_seven_sweep_9p44_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 9.44 clocks (baud_inc
+    454,975,349): as at 8.020, pulses of 1..19 clock samples
+    (t3_seven_sweep)."""
+    await t3_seven_sweep(dut, 9.44, "channel-rx-t3-seven-9p44-os8")
+
+
+# Tick periods under three clocks. At 2.1 a start bit of seven tick samples
+# can have its first three within floor(2P) clocks of its edge, so that the
+# low run before a pulse on its third to fifth is not long and the run after
+# the pulse starts the frame, straight to DATA (spec 4.3, "Which edge Y is");
+# at 2.2 and 2.6 the run before it is long, as at three clocks or more.
+
+
+@only("t3_seven_os8_c", timeout_time=300, timeout_unit="ms")
+async def t3_seven_sweep_2p1_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.1 clocks (baud_inc
+    round(2^32 / 2.1)): the seven-sample sweep, pulses of 1..5 clock
+    samples, also with low runs before the pulse that are not long
+    (t3_seven_sweep)."""
+    await t3_seven_sweep(dut, 2.1, "channel-rx-t3-seven-2p1-os8", base_seven=True)
+
+
+@only("t3_seven_os8_c", timeout_time=300, timeout_unit="ms")
+async def t3_seven_sweep_2p2_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.2 clocks: the seven-sample
+    sweep, pulses of 1..5 clock samples (t3_seven_sweep)."""
+    await t3_seven_sweep(dut, 2.2, "channel-rx-t3-seven-2p2-os8")
+
+
+@only("t3_seven_os8_c", timeout_time=300, timeout_unit="ms")
+async def t3_seven_sweep_2p6_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.6 clocks: the seven-sample
+    sweep, pulses of 1..6 clock samples (t3_seven_sweep)."""
+    await t3_seven_sweep(dut, 2.6, "channel-rx-t3-seven-2p6-os8")
+
+
+# ------------- T3 at 8x, low pulses on an idle line three tick samples apart
+# A low pulse under two ticks (1..ceil(2P) clock samples) ends "before"
+# clocks before a tick T1 and the line is high from there over exactly the
+# three tick samples T1..T3, to "after" clocks after T3; then either a second
+# such pulse and idle line, or a real start edge. Over such a high run the
+# edge lock releases (spec 4.4) only with a clock sample of it before T1 or
+# after T3: with neither the pulse's edge is the start edge.
+T3_IDLE_PAIR_TICKS = 5          # ticks of high line before each pulse, at least
+
+
+def t3_idle_spacing(grid, earliest, before, after):
+    """The first tick T1 from cycle ``earliest`` on, up to T3_SCAN_CYCLES,
+    with more than ``before`` clocks from the tick before it and more than
+    ``after`` from T3 (the second tick after T1) to the tick after T3: (T1,
+    T3), or None."""
+    cycle = earliest
+    while cycle < earliest + T3_SCAN_CYCLES:
+        ticks = grid.at_or_after(cycle, 4)
+        if ticks[0] - grid.before(ticks[0], 1) > before and ticks[3] - ticks[2] > after:
+            return ticks[0], ticks[2]
+        cycle = ticks[0] + 1
+    return None
+
+
+def t3_idle_allowed(grid, earliest, period):
+    """The (before, after) clock counts, each 0..ceil(P) - 1, that the tick
+    pattern allows around three tick samples from cycle ``earliest`` on."""
+    counts = range(math.ceil(period))
+    return sorted((before, after) for before in counts for after in counts
+                  if t3_idle_spacing(grid, earliest, before, after))
+
+
+async def t3_idle_pulse_pairs(dut, tick, seed):
+    """Idle line at 8x (tick period ``tick`` clocks, idle_gap 1): two low
+    pulses under two ticks, every pair of lengths 1..ceil(2P), with a high
+    run of exactly three tick samples between them (none, one or the most
+    clock samples of it that the tick pattern allows before the first and
+    after the third) and no start edge after them, each pair
+    T3_IDLE_PAIR_TICKS ticks after the last. No record, and the model
+    starts no frame."""
+    rng = random.Random(seed)
+    increment = t3_increment(tick)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, idle_gap=1)
+    limit = math.ceil(2 * period)
+    await bench.off_edge()
+    earliest = bench.cycle_now() + 2 * limit
+    # None, one, and the most clock samples that the tick pattern allows.
+    allowed = t3_idle_allowed(grid, earliest, period)
+    counts = {0, 1, max(before for before, _ in allowed)}
+    spacings = [spacing for spacing in allowed if set(spacing) <= counts]
+    combos = [(first, second, spacing) for first in range(1, limit + 1)
+              for second in range(1, limit + 1) for spacing in spacings]
+    rng.shuffle(combos)
+    for first_length, second_length, (before, after) in combos:
+        spacing = t3_idle_spacing(grid, earliest + first_length + before, before, after)
+        assert spacing, f"no three tick samples with {(before, after)} from cycle {earliest}"
+        high_first, high_third = spacing
+        pulses = [(high_first - before - first_length, first_length),
+                  (high_third + after + 1, second_length)]
+        assert not t3_run_is_long(increment, pulses[0][0], pulses[0][0] + first_length - 1)
+        await t3_drive(bench, [], pulses)
+        earliest = high_third + after + 1 + second_length + T3_IDLE_PAIR_TICKS * math.ceil(period)
+    await Timer(int(2 * bit_ps), unit="ps")
+    label = f"T3 idle low pulse pairs {OS}x, P {period:.3f}"
+    dut._log.info("%s: %d pairs of low pulses of 1..%d clock samples (ceil(2P) = %d), a high "
+                  "run of three tick samples between them with (before, after) clock samples "
+                  "%s; %d records", label, len(combos), limit, limit, spacings,
+                  len(bench.frames))
+    bench.check(label)
+    dut._log.info("%s: the model: %d starts, %d false starts", label, len(bench.model_starts),
+                  len(bench.model_false_starts))
+    assert not bench.frames, f"{label}: {len(bench.frames)} records, first {bench.frames[:3]}"
+    assert not bench.model_starts and not bench.model_false_starts, \
+        f"{label}: the model started a frame: {bench.model_starts[:3]}"
+
+
+async def t3_idle_pulse_starts(dut, tick, seed):
+    """Idle line at 8x (tick period ``tick`` clocks, idle_gap 1, the framing
+    and break triggers on): a low pulse under two ticks (every length
+    1..ceil(2P)), a high run of exactly three tick samples with every pair of
+    counts 0..ceil(P) - 1 of clock samples of it before the first and after
+    the third that the tick pattern allows, then a real start edge and an 8N1
+    frame, T3_START_GAP_BITS bit times of idle line before the pulse. Each
+    frame gives one record with its data, no parity error, framing error,
+    break or trigger, the gap flag 1, and the timestamp of spec 4.4: the
+    pulse's edge when the high run has no clock sample before its first tick
+    sample or after its third, else the real edge; every frame and hit also
+    as the model gives it."""
+    rng = random.Random(seed)
+    increment = t3_increment(tick)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
+                                                   trig_break_en=1, idle_gap=1)
+    limit = math.ceil(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    expected, starts, described = [], [], []
+    held = 0
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    allowed = t3_idle_allowed(grid, earliest, period)
+    combos = [(length, before, after) for length in range(1, limit + 1)
+              for before, after in allowed]
+    for length, before, after in combos:
+        spacing = t3_idle_spacing(grid, earliest + length + before, before, after)
+        assert spacing, f"no three tick samples with {(before, after)} from cycle {earliest}"
+        high_first, high_third = spacing
+        pulse = (high_first - before - length, length)
+        edge = high_third + after + 1
+        start_ps = t3_time_for(bench, edge, rng.choice(T3_EDGE_NS))
+        edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, 10)
+        assert sync_edges[0] == edge, (edge, sync_edges[0])
+        data = rng.getrandbits(8)
+        await t3_drive(bench, zip(edge_times, t3_bits(data)), [pulse])
+        pulse_edge = before == 0 and after == 0
+        held += pulse_edge
+        expected.append((data, 0, 0, 0, 0, 1, (pulse[0] if pulse_edge else edge) + 1))
+        starts.append(pulse[0])
+        described.append((length, before, after, pulse, edge))
+        earliest = sync_edges[10] + gap
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    wrong = [index for index, got in enumerate(received)
+             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
+    label = f"T3 idle low pulse before a start edge {OS}x, P {period:.3f}"
+    dut._log.info("%s: %d frames, each after a low pulse of 1..%d clock samples (ceil(2P) = "
+                  "%d) and a high run of three tick samples with (before, after) clock samples of "
+                  "it before the first and after the third, %d pairs of 0..%d each; %d with the "
+                  "pulse's edge as the start edge; %d records, %d frames not as sent (data, "
+                  "flags, gap flag or timestamp)", label, len(expected), limit, limit,
+                  len(allowed), math.ceil(period) - 1, held, len(bench.frames), len(wrong))
+    for index in wrong[:6]:
+        dut._log.warning("%s: frame %d ((length, before, after) %s, pulse (first cycle, clock "
+                         "samples) %s, sync_i start edge in cycle %d): sent (data, parity, "
+                         "framing, break, trigger, gap, ts) %s, received %s", label, index,
+                         described[index][:3], described[index][3], described[index][4],
+                         expected[index], [t3_record_fields(f) for f in received[index]])
+    assert held, f"{label}: no pulse whose edge is the start edge"
+    bench.check(label)
+    assert len(bench.frames) == len(expected), \
+        f"{label}: {len(bench.frames)} records for {len(expected)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
+    dut._log.info("%s: %d frames as sent and as the model", label, len(expected))
+
+
+@only("t3_idle_os8", timeout_time=200, timeout_unit="ms")
+async def t3_idle_pulse_pairs_3p3_os8(dut):
+    """cp_rx_t3_pulse: T3 at 8x on an idle line, tick period 3.3 clocks: two
+    low pulses of 1..7 clock samples three tick samples apart, no start edge
+    after them: no record, no frame (t3_idle_pulse_pairs)."""
+    await t3_idle_pulse_pairs(dut, 3.3, "channel-rx-t3-idle-pairs-3p3-os8")
+
+
+@only("t3_idle_os8", timeout_time=200, timeout_unit="ms")
+async def t3_idle_pulse_pairs_8p02_os8(dut):
+    """cp_rx_t3_pulse: T3 at 8x on an idle line, tick period 8.020 clocks:
+    as at 3.3, pulses of 1..17 clock samples (t3_idle_pulse_pairs)."""
+    await t3_idle_pulse_pairs(dut, 8.02, "channel-rx-t3-idle-pairs-8p02-os8")
+
+
+@only("t3_idle_os8", timeout_time=200, timeout_unit="ms")
+async def t3_idle_pulse_pairs_9p44_os8(dut):
+    """cp_rx_t3_pulse: T3 at 8x on an idle line, tick period 9.44 clocks: as
+    at 3.3, pulses of 1..19 clock samples (t3_idle_pulse_pairs)."""
+    await t3_idle_pulse_pairs(dut, 9.44, "channel-rx-t3-idle-pairs-9p44-os8")
+
+
+@only("t3_idle_os8", timeout_time=300, timeout_unit="ms")
+async def t3_idle_pulse_start_3p3_os8(dut):
+    """cp_rx_t3_pulse, cp_rx_start_edge_early: T3 at 8x, tick period 3.3
+    clocks: a low pulse of 1..7 clock samples on an idle line, three tick
+    samples of high line, then a frame: as sent, with the start edge of spec
+    4.4, and as the model (t3_idle_pulse_starts)."""
+    await t3_idle_pulse_starts(dut, 3.3, "channel-rx-t3-idle-start-3p3-os8")
+
+
+@only("t3_idle_os8", timeout_time=600, timeout_unit="ms")
+async def t3_idle_pulse_start_8p02_os8(dut):
+    """cp_rx_t3_pulse, cp_rx_start_edge_early: T3 at 8x, tick period 8.020
+    clocks: as at 3.3, pulses of 1..17 clock samples
+    (t3_idle_pulse_starts)."""
+    await t3_idle_pulse_starts(dut, 8.02, "channel-rx-t3-idle-start-8p02-os8")
+
+
+@only("t3_idle_os8", timeout_time=600, timeout_unit="ms")
+async def t3_idle_pulse_start_9p44_os8(dut):
+    """cp_rx_t3_pulse, cp_rx_start_edge_early: T3 at 8x, tick period 9.44
+    clocks: as at 3.3, pulses of 1..19 clock samples
+    (t3_idle_pulse_starts)."""
+    await t3_idle_pulse_starts(dut, 9.44, "channel-rx-t3-idle-start-9p44-os8")
 
 
 # ------------------------------------- 8x samples settled by the next clock

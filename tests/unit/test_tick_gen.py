@@ -2,7 +2,10 @@
 count over a million clocks, 27/28 spacing, phase continuity, top rate, zero
 increment, reset in operation, at ACC_W 24 (default), 16 and 32 (the legal
 range's ends). tick_o changes are recorded by value-change triggers, not per
-clock. Cover points: cp_tick_drift, cp_tick_drift_acc_w, cp_tick_consecutive.
+clock; phase_o (the flop acc, spec 12) is compared in every cycle of every
+test with spec 3's accumulator, acc(c) = acc(c-1) + baud_inc_i(c-1) modulo
+2^ACC_W from its reset value 0, stepped by the increments the test drives.
+Cover points: cp_tick_drift, cp_tick_drift_acc_w, cp_tick_consecutive.
 """
 BUILD = {
     "toplevel": "ot_tick_gen",
@@ -21,7 +24,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.ot_types import baud_inc_for
 from model.rx_model import tick_cycles
@@ -47,7 +50,8 @@ def read_int(handle):
 
 
 class TickBench:
-    """Reset, increment schedule and tick_o recording for one run."""
+    """Reset, increment schedule, tick_o recording and the per-cycle phase_o
+    check for one run."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -55,6 +59,12 @@ class TickBench:
         self.changes = []         # (cycle, tick_o value from that cycle on)
         self.initial = None
         self.recorder = None
+        # baud_inc_i as driven: (cycle, value from that cycle on), cycle -1
+        # the reset period before edge 0
+        self.incs = []
+        self.phase_checker = None
+        self.phase_cycles = 0     # cycles whose phase_o matched, all runs
+        self.phase_error = None
 
     async def start(self, inc_in_reset):
         """Inputs defined and reset held before the clock starts."""
@@ -67,22 +77,63 @@ class TickBench:
 
     async def reset(self, inc_in_reset):
         """Reset for RESET_CYCLES edges, released at a falling edge; the next
-        rising edge is edge 0 of the new cycle numbering."""
+        rising edge is edge 0 of the new cycle numbering. The phase_o check
+        of the run before ends first (and must have passed)."""
         dut = self.dut
         if self.recorder is not None:
             self.recorder.cancel()
             self.recorder = None
+        self.stop_phase_check()
         dut.rst_ni.value = 0
         dut.baud_inc_i.value = inc_in_reset
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         assert read_int(dut.tick_o) == 0, "tick_o not 0 in reset"
+        assert read_int(dut.phase_o) == 0, "phase_o not 0 in reset"
         dut.rst_ni.value = 1
         self.edge0_ps = now_ps() + PERIOD_PS // 2
         self.changes = []
         self.initial = 0
+        self.incs = [(-1, inc_in_reset)]
         self.recorder = cocotb.start_soon(self._record())
+        self.phase_checker = cocotb.start_soon(self._check_phase())
+
+    async def _check_phase(self):
+        """Spec 3 in every cycle from edge 0: acc resets to 0 and each edge
+        adds the increment driven in the cycle before it, modulo 2^ACC_W;
+        phase_o is acc. The first mismatch is kept for stop_phase_check."""
+        dut = self.dut
+        acc, inc, index, cycle = 0, self.incs[0][1], 0, 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            acc = (acc + inc) % (1 << ACC_W)
+            got = read_int(dut.phase_o)
+            if got != acc:
+                self.phase_error = (f"cycle {cycle}: phase_o {got}, spec 3's acc {acc} "
+                                    f"(baud_inc_i {inc} in the cycle before)")
+                return
+            self.phase_cycles += 1
+            # the increment of this cycle, added at the next edge
+            while index + 1 < len(self.incs) and self.incs[index + 1][0] <= cycle:
+                index += 1
+                inc = self.incs[index][1]
+            cycle += 1
+
+    def stop_phase_check(self):
+        """Ends the phase_o check of the run under way; fails on a mismatch."""
+        if self.phase_checker is not None:
+            self.phase_checker.cancel()
+            self.phase_checker = None
+        assert self.phase_error is None, f"phase_o: {self.phase_error}"
+
+    def finish(self, label):
+        """Ends the last run's phase_o check and logs the cycles compared."""
+        self.stop_phase_check()
+        assert self.phase_cycles > 0, f"{label}: phase_o never compared"
+        self.dut._log.info("%s: phase_o equal to spec 3's acc in %d cycles", label,
+                           self.phase_cycles)
 
     async def _record(self):
         while True:
@@ -99,6 +150,9 @@ class TickBench:
         target = self.edge0_ps + cycle * PERIOD_PS + PERIOD_PS // 2
         now = now_ps()
         assert target > now, f"cycle {cycle} already passed"
+        assert cycle > self.incs[-1][0], f"increment changes out of order at cycle {cycle}"
+        # Known to the phase check before the cycle comes.
+        self.incs.append((cycle, inc))
         await Timer(target - now, unit="ps")
         self.dut.baud_inc_i.value = inc
 
@@ -155,6 +209,7 @@ async def drift_over_a_million_clocks(dut):
     dut._log.info("cover: cp_tick_drift")
     if ACC_W != 24:
         dut._log.info("cover: cp_tick_drift_acc_w (ACC_W %d)", ACC_W)
+    bench.finish("drift")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -176,6 +231,7 @@ async def phase_continuity_across_changes(dut):
     end = cycle + 5000
     await bench.run_until(end)
     compare(dut, "phase continuity", bench.ticks(end), tick_cycles(schedule, end, acc_w=ACC_W))
+    bench.finish("phase continuity")
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -202,6 +258,7 @@ async def top_rate_and_consecutive_ticks(dut):
     assert any(cycle + 1 in tick_set for cycle in ticks), "no consecutive ticks"
     dut._log.info("top rate: one missing tick in cycle %d", gaps[0])
     dut._log.info("cover: cp_tick_consecutive")
+    bench.finish("top rate")
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -230,4 +287,5 @@ async def zero_increment_and_reset(dut):
         await bench.set_inc_in_cycle(end + 1, rng.randint(1 << (ACC_W - 2), TOP_INC))
         await Timer(rng.randint(500, 900) * 20 + rng.randint(1, 19), unit="ns")
         assert bench.ticks(bench.cycle_now()) != [], "generator did not restart"
+    bench.finish("zero increment and reset")
     dut._log.info("cover: cp_reset_in_operation")

@@ -1,10 +1,15 @@
 """Unit test of ot_uart_rx against the receiver model (spec 4.3 to 4.5): tick_i,
-line_i, sync_i, ts_i, ts_clear_i, cfg_i, hit_i, capture_i, adopt_i and
-frame_ready_i driven per cycle, every output (idle_o, inflight_o and
-filt_set_o included) compared with the model in every cycle. line_i is the
-glitch filter's output for sync_i with filt_set_o fed back to its set input,
-as the channel wires them (the model runs both). Each test's docstring names
-its cover points.
+line_i, sync_i, ts_i, ts_clear_i, cfg_i, hit_i, capture_i, adopt_i,
+low_long_i and frame_ready_i driven per cycle, every output (idle_o,
+inflight_o and filt_set_o included) compared with the model in every cycle.
+line_i is the glitch filter's output for sync_i with filt_set_o fed back to
+its set input, as the channel wires them (the model runs both). low_long_i
+is, at OVERSAMPLE 8, the low-run measure of spec 4.6 on sync_i, tick_i and
+the phase of an accumulator whose carries are the ticks driven (the
+stimulus's own at a constant increment, or one fitted to a stimulus whose
+ticks come at random spacings), computed by the test and given to the model
+as its input; at 16 it is 0, as the channel ties it. Each test's docstring
+names its cover points.
 """
 BUILD = {
     "toplevel": "ot_uart_rx",
@@ -28,7 +33,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
 from model.rx_model import (BREAK_WAIT, DATA, HUNT, IDLE_STATES, LINE_WAIT, PARITY, START, STOP1,
                             STOP2, FrameRegister, Levels, PhaseAccumulator, UartRxModel,
-                            glitch_filter_run, inflight_cycles, ts_clear_window)
+                            glitch_filter_run, inflight_cycles, normalize, ts_clear_window)
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 OS = PARAMS.get("OVERSAMPLE", 16)
@@ -50,6 +55,67 @@ def ts_of(cycle):
 def parity_bit(data, parity):
     ones = bin(data).count("1")
     return ones % 2 if parity == PAR_EVEN else 1 - ones % 2
+
+
+# Width of the accumulator fitted to ticks at random spacings (spec 3's
+# default ACC_W).
+FIT_ACC_W = 24
+
+
+def fitted_increments(ticks, end, acc_w=FIT_ACC_W):
+    """Per cycle below ``end``, the increment whose addition gave that
+    cycle's phase, of an accumulator of ``acc_w`` bits that starts from its
+    reset value 0 (spec 3) and carries exactly in the cycles of ``ticks``:
+    between two ticks g cycles apart it adds the least increment that
+    carries on the g-th addition, ceil((2^acc_w - phase) / g), so that it
+    does not carry before (no more ticks after the last). An increment that
+    changes at every tick: spec 4.6 measures a run across such changes with
+    the mixed increments. A tick in every cycle needs the whole modulus."""
+    modulus = 1 << acc_w
+    incs = [0] * end
+    phase, last = 0, -1
+    for tick in sorted(t for t in ticks if t < end):
+        gap = tick - last
+        inc = -(-(modulus - phase) // gap)
+        assert phase + (gap - 1) * inc < modulus <= phase + gap * inc
+        incs[last + 1:tick + 1] = [inc] * gap
+        phase, last = phase + gap * inc - modulus, tick
+    if last + 1 < end:
+        incs[last + 1:] = [(modulus - 1 - phase) // (end - last)] * (end - last - 1)
+    return acc_w, incs
+
+
+def low_long_levels(stim, sync, end):
+    """low_long_i per cycle below ``end`` as the channel's low-run measure
+    gives it (spec 4.6), from the clock samples ``sync`` (sync_i per cycle;
+    1 before cycle 0, the synchronizer's reset level) and the stimulus's
+    accumulator increments: in a cycle n with sync 0, n0 the first cycle of
+    its run, long when the increments added from n0 to n, (n - n0) x inc at
+    a constant increment, reach 2^(ACC_W+1). 0 in every cycle at OVERSAMPLE
+    16, where the channel has no measure."""
+    if OS != 8:
+        return [0] * end
+    acc_w, incs = stim.phase_increments(end)
+    two_periods = 1 << (acc_w + 1)
+    constant = len(set(incs)) <= 1
+    out, n0, added = [], None, 0
+    for n in range(end):
+        if sync[n]:
+            n0 = None
+            out.append(0)
+            continue
+        if n0 is None:
+            n0, added = n, 0
+        else:
+            added += incs[n]
+        span = (n - n0) * incs[0] if constant else added
+        out.append(int(span >= two_periods))
+    return out
+
+
+def level_transitions(levels):
+    """(cycle, level) changes of a per-cycle list that is 0 before cycle 0."""
+    return normalize([(cycle, level) for cycle, level in enumerate(levels)], 0)
 
 
 class Stimulus:
@@ -129,6 +195,12 @@ class Stimulus:
             start = self.rng.randint(low, high - 2)
             self.sync += [(start, level), (start + 1, 1 - level)]
 
+    def phase_increments(self, end):
+        """(ACC_W, increments per cycle) of an accumulator whose carries are
+        the ticks below ``end`` (low_long_levels): these ticks come at
+        random spacings, so one fitted to them."""
+        return fitted_increments(self.ticks, end)
+
     def set_cfg(self, **changes):
         cfg = ChCfg(**{**self.cfg.__dict__, **changes})
         self.cfg = cfg
@@ -193,10 +265,13 @@ class Stimulus:
         end = self._tick(self.position) + 4 * OS + 10
         hits = [rng_hit.getrandbits(1) for _ in range(end + 1)]
         for _ in range(20):
+            sync_levels = Levels(self.sync)
+            low_long = low_long_levels(self, [sync_levels.at(c) for c in range(end)], end)
             model = UartRxModel(OS)
             frames = model.run(self.ticks, None, self.sync, self.cfg_schedule, end,
                                ts_of=ts_of, hit_at=lambda c: hits[c], ts_clear_cycles=clears,
-                               adopt_cycles=self.adopts, capture_at=self.capture)
+                               adopt_cycles=self.adopts, capture_at=self.capture,
+                               low_long=level_transitions(low_long))
             if model.engine.state_at(end - 1) == HUNT:
                 break
             # A frame still in flight at the end (a misaligned start in the
@@ -213,7 +288,7 @@ class Stimulus:
         # Spec 4.2 "Set": at OVERSAMPLE 16 the receiver never sets the filter.
         assert OS == 8 or not model.set_cycles, f"16x set cycles {model.set_cycles}"
         return Expected(self, model, frames, model.line_transitions, hits, end, rng_hit, clears,
-                        force_ready)
+                        force_ready, low_long)
 
 
 class Expected:
@@ -221,9 +296,11 @@ class Expected:
     filtered line (with the receiver's sets) and ``set_cycles`` the cycles
     with filt_set_o high."""
 
-    def __init__(self, stim, model, frames, line, hits, end, rng, clears=(), force_ready=None):
+    def __init__(self, stim, model, frames, line, hits, end, rng, clears=(), force_ready=None,
+                 low_long=None):
         self.end = end
         self.frames = frames
+        self.low_long = low_long or [0] * end
         self.dropped = model.dropped
         self.false_starts = model.false_starts
         self.set_cycles = list(model.set_cycles)
@@ -301,6 +378,7 @@ def set_idle_inputs(dut):
     dut.hit_i.value = 0
     dut.capture_i.value = 0
     dut.adopt_i.value = 0
+    dut.low_long_i.value = 0
     dut.frame_ready_i.value = 0
 
 
@@ -343,6 +421,7 @@ async def drive(dut, exp, label, stop_at=None, seen=None):
         put("sync_i", exp.sync[cycle])
         put("hit_i", exp.hit[cycle])
         put("adopt_i", exp.adopt[cycle])
+        put("low_long_i", exp.low_long[cycle])
         put("capture_i", exp.capture[cycle])
         put("frame_ready_i", exp.ready[cycle])
         put("ts_clear_i", exp.clear[cycle])
@@ -1210,7 +1289,10 @@ def frame_with_start_pulse(stim, data, first_low, shape):
     cycle it fell again at the pulse's end)."""
     assert stim.level == 1 and stim.cfg.data_bits == 8 and not stim.cfg.two_stop
     before = len(stim.sync)
-    stim.hold(0, first_low)
+    # At 8x two low tick samples before the pulse from the first one's clock:
+    # that low run is then not long (spec 4.6), and no long start (spec 4.3)
+    # comes before the pulse.
+    stim.hold(0, first_low, at=stim._tick(stim.position) if OS == 8 and first_low == 2 else None)
     if shape == "clock":
         stim.sub_tick_pulse(level=1)
         assert len(stim.sync) == before + 3, "no room for a one-clock pulse"
@@ -1236,7 +1318,9 @@ async def start_edge_held_through_start_pulse(dut):
     timestamp of the first fall of sync_i. Then with an arm whose ts_clear_i
     window covers or follows that edge's load and ends before the pulse's
     falling edge: the start edge is stale and stays so, the frame is dropped
-    whole. Every output against the model in every cycle, the records also
+    whole. At 8x a start edge before two low tick samples falls on the
+    first one's clock, so that no long start (spec 4.3) comes before the
+    pulse. Every output against the model in every cycle, the records also
     against the bytes sent and their first falling edge."""
     rng = random.Random("uart-rx-start-edge-held")
     await start(dut)
@@ -1292,7 +1376,15 @@ class GridStimulus(Stimulus):
     def __init__(self, rng, acc_w=None, baud_inc=None):
         super().__init__(rng)
         self.acc = PhaseAccumulator(acc_w, baud_inc) if acc_w else None
+        self.acc_w = acc_w
         self.plans = []
+
+    def phase_increments(self, end):
+        """The accumulator's own constant increment (spec 3); without one a
+        tick in every cycle, fitted as in Stimulus."""
+        if self.acc is None:
+            return super().phase_increments(end)
+        return self.acc_w, [self.acc.inc] * end
 
     def _tick(self, index):
         if self.acc is None:
@@ -1698,6 +1790,13 @@ def span_under_two_periods(stim, last, period):
     return stim._tick(last) - stim._tick(last - 2) < 2 * period
 
 
+def run_is_long(stim, first, last):
+    """Spec 4.6 for a low run of sync_i in cycles ``first`` .. ``last`` under
+    the stimulus's constant increment: long in its last cycle, (last -
+    first) x inc >= 2^(ACC_W+1)."""
+    return (last - first) * stim.acc.inc >= 1 << (stim.acc_w + 1)
+
+
 def pulsed_frame(stim, data, pulses):
     """One 8N1 frame on a high line with ``pulses``, {bit position: ticks
     back}: the other level on the three tick samples ending that many ticks
@@ -1914,7 +2013,8 @@ def spec_placement(stim, exp, ts_edge, with_shift=False):
     """Spec 4.3's placement table at 8x for the frame whose start edge (the
     edge register's) falls in cycle ``ts_edge``, from the inputs driven and
     the stop sample ticks of the model's frames: H the first cycle from
-    there with line_i low in HUNT (its HUNT->START cycle), E the last tick
+    there in HUNT with line_i low or that starts a frame on a high line_i
+    (a long start, "Long start": its HUNT->START cycle), E the last tick
     before H, A the first tick at or after the start edge, whatever it
     samples, B the one at or after the next edge (the first fall of sync_i
     after the start edge with line_i high) if on E or before, else A; S the
@@ -1924,8 +2024,9 @@ def spec_placement(stim, exp, ts_edge, with_shift=False):
     high on S or the tick after it; min(B, A + 2) and A for A before S
     otherwise, on S or on the tick after it; A and A for A later; A and B
     at most seven ticks before E (the 3-bit ages). Returns (max(Y, min(E -
-    4, Z + 2)), the tick index the samples are placed for; est, its
-    distance from E). ``with_shift``: the shift (the placed tick less the
+    4, Z + 2)), the tick index the samples are placed for, or Y itself for a
+    long start, which has no bounds; est, its distance from E, the base for
+    a long start). ``with_shift``: the shift (the placed tick less the
     bound) as a third value."""
     if ts_edge not in exp.placements:
         exp.placements[ts_edge] = _spec_placement(stim, exp, ts_edge)
@@ -1934,8 +2035,9 @@ def spec_placement(stim, exp, ts_edge, with_shift=False):
 
 def _spec_placement(stim, exp, ts_edge):
     ticks = stim.ticks
-    start = next(c for c in range(ts_edge, exp.end)
-                 if not exp.line[c] and exp.state_at(c) == HUNT)
+    start = next(c for c in range(ts_edge, exp.end) if exp.state_at(c) == HUNT and (
+        not exp.line[c] or exp.state_at(c + 1) in (START, DATA)))
+    long_start = exp.line[start] == 1
     last = bisect_left(ticks, start) - 1
 
     def first_tick(cycle):
@@ -1961,7 +2063,7 @@ def _spec_placement(stim, exp, ts_edge):
     else:
         follow, bound = first_a, first_a
     follow, bound = max(follow, last - 7), max(bound, last - 7)
-    placed = max(follow, min(last - 4, bound + 2))
+    placed = follow if long_start else max(follow, min(last - 4, bound + 2))
     return placed, last - placed, placed - bound
 
 
@@ -2283,17 +2385,28 @@ async def start_pulse_delays_flip_five_ticks(dut):
     from the clock after its third low tick sample through its fifth
     (FLIP_FIVE_LATE_PULSE), which delays the filter's flip five ticks. At
     8x est is 5 (lead 3, START begins at HALF-1) and the samples are placed
-    two ticks after the frame's first low tick sample, no later. Every
-    frame as sent, at both tick periods of STOP_GRIDS, against the model in
-    every cycle, the bytes sent and the timestamps and, at 8x, each frame's
-    first stop sample tick where spec 4.3 places it."""
+    two ticks after the frame's first low tick sample, no later; there the
+    tick grid phase keeps the low run before the pulse (three tick samples,
+    from the first one's clock through the third one's) under two tick
+    periods, so that it is not long (spec 4.6) and no long start (spec 4.3)
+    comes before the flip. Every frame as sent, at both tick periods of
+    STOP_GRIDS, against the model in every cycle, the bytes sent and the
+    timestamps and, at 8x, each frame's first stop sample tick where spec
+    4.3 places it."""
     rng = random.Random("uart-rx-start-pulse-delays-flip-five-ticks")
     await start(dut)
 
     def add_frames(stim, period, grid):
         cases = []
         for data in FLIP_FIVE_LATE_FRAMES:
-            align_short_pulses(stim, period, [(0, 0, FLIP_FIVE_LATE_PULSE)])
+            for _ in range(4 * OS):
+                align_short_pulses(stim, period, [(0, 0, FLIP_FIVE_LATE_PULSE)])
+                # at 8x the low run before the pulse (the first three tick
+                # samples from the first one's clock) not long (spec 4.6)
+                if OS == 16 or not run_is_long(stim, stim._tick(stim.position),
+                                               stim._tick(stim.position + 2)):
+                    break
+                stim.idle(1)
             own_edge, first_low, _ = grid_frame(stim, data, {0: FLIP_FIVE_LATE_PULSE},
                                                 stim._tick(stim.position), placed=False)
             cases.append((len(stim.intended) - 1, own_edge, first_low, (2,), (5,)))
@@ -2885,7 +2998,11 @@ def vote_after_frame(stim, shape, parity, position, data):
             lengths[position + 1] = OS + 2
         pulses = {position: (OS // 2, 1, "to_next")}
     first = stim.position
-    edge = tick_frame(stim, bits, lengths, pulses, late={position + 1})
+    # At 8x the start shape's edge on its first tick sample's clock: the
+    # low run before the pulse, two tick samples, is then not long (spec
+    # 4.6), and the filter's flip, not a long start (spec 4.3), starts it.
+    start_at = stim._tick(first) if OS == 8 and shape == "start" else None
+    edge = tick_frame(stim, bits, lengths, pulses, start_at=start_at, late={position + 1})
     stim.intended.append((data, "ok"))
     stim.start_edges.append(edge)
     stim.plans.append(None if shape == "start" else stim._plan(first, 1))
@@ -2992,13 +3109,18 @@ async def vote_run_kept_by_clock_after(dut):
 # 1: on samples 1 to 3: the flip on sample 6, est 4, placed two ticks
 #    after A;
 # 2: on samples 2 to 4: the flip on sample 7, est 5, placed two ticks
-#    after A.
+#    after A; but where the low run before the pulse (from the start edge)
+#    is long (spec 4.6), the long start after tick A + 2 comes first and
+#    places it for A (base 2, spec 4.3 "Long start").
 # In a start bit of OS-1 tick samples sample 7 is data bit 0's first: with
 # data bit 0 low the flip comes there all the same; with it high the filter
-# does not flip before data bit 0 and the frame gets no start, the start
-# bit that spec 4.3's margins leave outside them (among these frames the
-# P 8.02 shape, 0xBF). At 16x none of this exists: the same stimuli at the
-# short tick period, as sent.
+# does not flip before data bit 0 (among these frames the P 8.02 shape,
+# 0xBF), and the frame starts on the long start (spec 4.3, "Long start"):
+# one of its two low runs is long (spec 4.6), and the samples are placed
+# for A itself, base 2 where the run before the pulse is the long one (the
+# long start in the cycle after A + 2), base 7 where only the run after it
+# is (after A + 7, straight to DATA). At 16x none of this exists: the same
+# stimuli at the short tick period, as sent.
 START_THREE_SAMPLE_SHAPES = {0: (4, 1), 1: (4, 2), 2: (5, 2)}
 START_THREE_SAMPLE_GRIDS = {8: [("P 8.02", 32, 535_532_082)] + STOP_GRIDS[8],
                             16: STOP_GRIDS[16][1:]}
@@ -3042,6 +3164,28 @@ def three_sample_pulse_frame(stim, period, start_len, first, data, behind):
     return index, edge, first_tick
 
 
+def long_start_base(stim, edge, first_tick, first):
+    """At 8x, for a start bit from ``edge`` whose first tick is
+    ``first_tick`` with a high pulse on its tick samples ``first`` ..
+    ``first`` + 2 from the clock of the first through the clock of the
+    third, and data bit 0 high at the bit's end: the base of its long start
+    (spec 4.3, "Long start"), 2 where the low run before the pulse (from the
+    edge to the clock before the pulse) is long (spec 4.6), else 7 where the
+    run after it (from the clock after the pulse to data bit 0's rise, in a
+    start bit of OS-1 samples) is; None where neither is, or at 16x."""
+    if OS != 8:
+        return None
+    ticks = stim.ticks
+    rise, fall = ticks[first_tick + first], ticks[first_tick + first + 2] + 1
+    if run_is_long(stim, edge, rise - 1):
+        return 2
+    bit0_rise = next((c for c, level in stim.sync if level and c > fall), None)
+    if bit0_rise is not None and run_is_long(stim, fall, bit0_rise - 1) and \
+            bisect_left(ticks, bit0_rise) == first_tick + OS - 1:
+        return 7
+    return None
+
+
 async def start_pulse_three_samples_case(dut, start_len, name, seed):
     """The frames of START_THREE_SAMPLE_SHAPES in start bits of
     ``start_len`` tick samples, data bit 0 high and low, each on an idle
@@ -3051,18 +3195,24 @@ async def start_pulse_three_samples_case(dut, start_len, name, seed):
     START_THREE_SAMPLE_GRIDS (run_next_edge_grids as ``name`` with the seed
     ``seed``); at 8x each frame placed as START_THREE_SAMPLE_SHAPES gives,
     the frames behind and in front of it for their own first low tick
-    sample, but the frame that spec 4.3's margins leave outside them (a
-    start bit of seven tick samples, the pulse on its third to fifth, data
-    bit 0 high), checked as sent only."""
+    sample. At 8x a pulse on the third to fifth tick samples leaves the
+    filter two low samples before it (spec 4.3, "Long start"): where that
+    low run is long (spec 4.6) the long start in the cycle after the third
+    tick places the frame for its first tick (base 2), before the filter's
+    flip; so does the frame the filter does not pass at all (a start bit of
+    seven tick samples, data bit 0 high), base 7 where only its run after
+    the pulse is long (long_start_base; the case meant has one of the two).
+    Returns the bases of the frames on a long start."""
     rng = random.Random(seed)
     await start(dut)
+    long_bases = []
 
     def add_frames(stim, period, grid):
         cases = []
         for first, (est, offset) in START_THREE_SAMPLE_SHAPES.items():
             for bit0 in (1, 0):
                 for behind in (False, True):
-                    outside = OS == 8 and (start_len, first, bit0) == (OS - 1, 2, 1)
+                    unpassed = OS == 8 and (start_len, first, bit0) == (OS - 1, 2, 1)
                     data = 0xBF if (start_len, first, bit0) == (OS - 1, 2, 1) else \
                         (rng.getrandbits(8) & 0xFE) | bit0
                     index, edge, first_tick = three_sample_pulse_frame(stim, period, start_len,
@@ -3070,7 +3220,14 @@ async def start_pulse_three_samples_case(dut, start_len, name, seed):
                     if behind:
                         cases.append((index - 1, stim.start_edges[index - 1],
                                       stim.plans[index - 1][0], (0,), (2,)))
-                    if not outside:
+                    base = long_start_base(stim, edge, first_tick, first) if first == 2 \
+                        else None
+                    assert base is not None or not unpassed, \
+                        f"{name}, {grid}: neither low run of the start bit is long"
+                    if base is not None:
+                        long_bases.append(base)
+                        cases.append((index, edge, first_tick, (0,), (base,)))
+                    else:
                         cases.append((index, edge, first_tick, (offset,), (est,)))
                     cases.append((index + 1, stim.start_edges[index + 1],
                                   stim.plans[index + 1][0], (0,), None))
@@ -3079,6 +3236,7 @@ async def start_pulse_three_samples_case(dut, start_len, name, seed):
     await run_next_edge_grids(dut, rng, add_frames, name, seed,
                               "frames (offset from the first tick, est)",
                               grids=START_THREE_SAMPLE_GRIDS[OS])
+    return long_bases
 
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
@@ -3091,8 +3249,10 @@ async def start_pulse_on_three_samples(dut):
     filter's flip starts each frame, placed one tick after its start edge's
     first tick (est 4) for the pulse on the first to third tick samples,
     two ticks after it (est 4) for the second to fourth and two ticks after
-    it (est 5) for the third to fifth; the frames behind on their own start
-    edges. Every frame as sent with its own start edge's timestamp, no false
+    it (est 5) for the third to fifth, unless its two low tick samples
+    before the pulse are a long run (spec 4.6): then the long start (spec
+    4.3) after the third tick places it for that first tick (base 2); the
+    frames behind on their own start edges. Every frame as sent with its own start edge's timestamp, no false
     start, at the tick periods 8.02, 54.254 and 3.3 (16x: 3.3), against the
     model in every cycle, the clean frames' stop decisions from the tick
     grid and, at 8x, each frame's first stop sample tick where spec 4.3
@@ -3103,13 +3263,344 @@ async def start_pulse_on_three_samples(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def start_pulse_on_three_of_short_start(dut):
-    """Spec 4.2 and 4.3, target 3: start_pulse_on_three_samples with start
-    bits of OS-1 tick samples, among them at 8x the P 8.02 shape (a start
-    bit of seven tick samples, the pulse on its third to fifth, data bit 0
-    high: 0xBF), which spec 4.3's margins leave outside them: the filter
-    does not flip before data bit 0 and the frame gets no start. That frame
-    is checked as sent, like every other; the others are also placed as
-    START_THREE_SAMPLE_SHAPES gives (the flip on sample 7 is then data bit
-    0's first, low). At 16x every frame as sent."""
-    await start_pulse_three_samples_case(dut, OS - 1, "start pulse on three of a short start",
-                                         "uart-rx-start-pulse-on-three-of-short-start")
+    """cp_rx_long_start (to START), spec 4.2, 4.3 ("Long start") and 4.6,
+    target 3: start_pulse_on_three_samples with start bits of OS-1 tick
+    samples, among them at 8x the P 8.02 shape (a start bit of seven tick
+    samples, the pulse on its third to fifth, data bit 0 high: 0xBF): the
+    filter does not flip before data bit 0, and the frame starts on the
+    long start, placed for its first tick (base 2 with its low run before
+    the pulse long, base 7 with only the run after it). Every frame as
+    sent; the others placed as START_THREE_SAMPLE_SHAPES gives (the flip on
+    sample 7 is then data bit 0's first, low). At 16x every frame as
+    sent."""
+    bases = await start_pulse_three_samples_case(dut, OS - 1,
+                                                 "start pulse on three of a short start",
+                                                 "uart-rx-start-pulse-on-three-of-short-start")
+    if OS == 8:
+        assert bases, "no start bit of seven tick samples that the filter does not pass"
+        dut._log.info("frames on the long start, by base: %s", bases)
+        if 2 in bases:
+            dut._log.info("cover: cp_rx_long_start (to START, base 2)")
+
+
+# ------------------------------------------------------ long starts at 8x
+# Start bits the filter does not pass (spec 4.3, "Long start"), built tick
+# by tick: (level, tick samples, where the change to it lands), "early" on
+# the first clock after the tick before, "tick" on the clock of its first
+# tick sample. A high pulse from the clock of its first tick sample through
+# the clock of its last is under 2P where those ticks lie under 2P apart.
+# TO_START: a start bit of OS-1 tick samples, a high pulse on its third to
+# fifth, the low run before the pulse from the first clock after the tick
+# before the start bit (about 3P - 2 clocks: long), data bit 0 high from
+# the first clock after the start bit's last tick: the long start in the
+# cycle after tick A + 2, base 2. TO_DATA: the same start bit with its edge
+# on its first tick's clock (the run before the pulse 2P - 1 clocks at
+# most: not long) and data bit 0 rising on its own first tick's clock (the
+# run after the pulse about 3P - 2 clocks: long), so that the run turns long
+# after tick A + 6: the long start after tick A + 7, base 7, straight to
+# DATA, its tick sample A + 6 low. REFUSED: low on the first two tick
+# samples from the clock of the first, high on the next two (a high run
+# the edge lock keeps), low on the next two from the clock after the tick
+# before them up to the clock of the one after (about 3P - 2 clocks: long
+# after tick A + 5), high from there: armed on tick A + 6, base 6, whose
+# tick sample Y + 6 = A + 6 is high, so nothing starts. (Base 7 has no such
+# case: a run long by tick E covers tick E - 1, Y + 6 at base 7.) FALSE:
+# low on two tick samples from the first clock after the tick before them
+# to the clock before the third (long), high from there: a long start
+# after tick A + 2 whose re-qualification on tick A + 6 reads high.
+LONG_TO_START = [(0, 2, "early"), (1, 3, "tick"), (0, OS - 6, "early")]
+LONG_TO_DATA = [(0, 2, "tick"), (1, 3, "tick"), (0, OS - 6, "early")]
+LONG_REFUSED = [(0, 2, "tick"), (1, 2, "tick"), (0, 2, "early"), (1, 3 * OS, "tick")]
+LONG_FALSE = [(0, 2, "early"), (1, 3 * OS, "tick")]
+LONG_START_GRIDS = START_THREE_SAMPLE_GRIDS
+
+
+def change_at(stim, where):
+    """The cycle of a change before the next tick sample: "early" the first
+    clock after the tick before, "tick" that sample's own clock."""
+    if where == "early":
+        return stim._tick(stim.position - 1) + 1
+    return stim._tick(stim.position)
+
+
+def long_shape(stim, period, shape, data=None, bit0_at="early", fits=None, first_at=None):
+    """On a high line, the start shape ``shape`` [(level, tick samples,
+    where)] (the first entry low: the start edge), then with ``data`` an 8N1
+    frame's data bits from data bit 0 (its change at ``bit0_at``) and the
+    stop bit, OS tick samples each. Idle ticks first until ``fits(stim,
+    first tick index)`` and ``first_at(first tick index)`` hold (each where
+    given). Returns (the frame's index or None, the
+    start edge's cycle, its first tick's index)."""
+    assert stim.level == 1 and stim.cfg.data_bits == 8 and stim.cfg.parity == PAR_NONE
+    for _ in range(16 * OS):
+        if (fits is None or fits(stim, stim.position)) and (first_at is None or
+                                                      first_at(stim.position)):
+            break
+        stim.idle(1)
+    else:
+        raise AssertionError("no tick grid phase fits the start shape")
+    first = stim.position
+    edge = change_at(stim, shape[0][2])
+    for level, count, where in shape:
+        assert level != stim.level
+        stim.hold(level, count, at=change_at(stim, where))
+    if data is None:
+        return None, edge, first
+    bits = frame_bits(stim.cfg, data)
+    for position, bit in enumerate(bits[1:], 1):
+        at = change_at(stim, bit0_at) if position == 1 and bit != stim.level else None
+        stim.hold(bit, OS, at=at)
+    stim.intended.append((data, "ok"))
+    stim.start_edges.append(edge)
+    stim.plans.append(None)
+    return len(stim.intended) - 1, edge, first
+
+
+def pulse_fits(period, pulse_first):
+    """fits for long_shape: the high pulse on tick samples pulse_first ..
+    pulse_first + 2 of the start bit lasts under 2P."""
+    return lambda stim, first: span_under_two_periods(stim, first + pulse_first + 2, period)
+
+
+def long_from(stim, first, last):
+    """Spec 4.6 from the clock samples for a low run of sync_i in cycles
+    ``first`` .. ``last`` at the stimulus's constant increment: the first
+    cycle at which it is long, (n - first) x inc >= 2^(ACC_W+1), or None."""
+    need = -(-(1 << (stim.acc_w + 1)) // stim.acc.inc)
+    return first + need if first + need <= last else None
+
+
+def arming_tick(stim, runs):
+    """The index of the tick that arms long_start for the low runs ``runs``
+    [(first, last cycle)] (spec 4.3: the first tick at or after the first
+    cycle in which one of them is long), or None where none is long."""
+    longs = [n for n in (long_from(stim, first, last) for first, last in runs) if n is not None]
+    return bisect_left(stim.ticks, min(longs)) if longs else None
+
+
+def low_runs(stim, since, until):
+    """The low runs of sync_i [(first, last cycle)] that begin in cycles
+    ``since`` .. ``until``."""
+    levels = normalize(stim.sync)
+    out = []
+    for k, (cycle, level) in enumerate(levels):
+        if level == 0 and since <= cycle <= until:
+            end = levels[k + 1][0] - 1 if k + 1 < len(levels) else NEVER_CYCLE
+            out.append((cycle, end))
+    return out
+
+
+NEVER_CYCLE = 1 << 40
+
+
+async def run_long_case(dut, stim, label, seed, cases):
+    """Model run, every output against the model in every cycle and the
+    frames against the bytes sent and their start edges (run_stop_case); at
+    8x the frames of ``cases`` (check_placements) where spec 4.3 places
+    them. Returns the expectation."""
+    exp, seen = await run_stop_case(dut, stim, label, seed)
+    if OS == 8 and cases:
+        placed = check_placements(exp, stim, label, cases)
+        dut._log.info("%s: frames placed (offset from the first tick, base) %s", label, placed)
+    return exp
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def long_start_to_start_and_to_data(dut):
+    """cp_rx_long_start (to START and to DATA), spec 4.3 ("Long start") and
+    4.6, target 3: 8N1 frames with data bit 0 high on an idle line whose
+    start bit of OS-1 tick samples holds a high pulse under two ticks on its
+    third to fifth (the filter never passes it): LONG_TO_START, its low run
+    before the pulse long, a long start in the cycle after tick A + 2 to
+    START (base 2), and LONG_TO_DATA, only its run after the pulse long, a
+    long start after tick A + 7 straight to DATA (base 7, the tick sample A
+    + 6 low). From the clock samples and the tick grid (spec 4.6): which
+    run is long, the arming tick, the start cycle right after it; every
+    frame as sent with its start edge's timestamp, placed for its first
+    tick (offset 0) at the base named, against the model in every cycle, at
+    tick periods 8.02, 54.254 and 3.3. The same stimuli at 16x (3.3), where
+    the filter passes the start bit, against the model."""
+    rng = random.Random("uart-rx-long-start-to-start-and-to-data")
+    await start(dut)
+    bases = []
+    for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases, arms = [], []
+        for shape, bit0_at, base in ((LONG_TO_START, "early", 2), (LONG_TO_DATA, "tick", 7)) * 2:
+            data = rng.getrandbits(8) | 1
+            index, edge, first = long_shape(stim, period, shape, data, bit0_at,
+                                            pulse_fits(period, 2))
+            runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
+            before, after = [long_from(stim, *run) is not None for run in runs[:2]]
+            # the case meant: base 2 with the run before the pulse long,
+            # base 7 with only the run after it
+            assert OS == 16 or (before if base == 2 else after and not before), \
+                f"{grid}: low runs long {before, after}"
+            arms.append((index, arming_tick(stim, runs), first + base, edge))
+            cases.append((index, edge, first, (0,), (base,)))
+            bases.append(base)
+            stim.idle(2 * OS)
+        label = f"long start to START and to DATA, {grid}"
+        exp = await run_long_case(dut, stim, label, f"long-start-{grid}", cases)
+        if OS == 8:
+            for index, arm, want_arm, edge in arms:
+                frame = exp.frames[index]
+                assert arm == want_arm and frame.start_cycle == stim.ticks[arm] + 1, \
+                    f"{label}: frame {index} armed on tick {arm} (want {want_arm}), started in " \
+                    f"cycle {frame.start_cycle}, the tick in {stim.ticks[arm]}"
+    if OS == 8:
+        dut._log.info("cover: cp_rx_long_start (to START base 2, to DATA base 7: %s)", bases)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def long_start_refused_or_false(dut):
+    """cp_rx_long_start (refused), spec 4.3 ("Long start") and 4.6: on an
+    idle line, LONG_REFUSED (long_start armed on tick A + 6, base 6, its
+    tick sample Y + 6 high: nothing starts, idle_o stays 1, no false start)
+    and LONG_FALSE (a long low run on two tick samples that the filter does
+    not pass: a long start to START after tick A + 2 whose re-qualification
+    on tick A + 6 reads high, a false start: idle_o 0 from the cycle after
+    tick A + 2 through tick A + 6, no record). From the clock samples and
+    the tick grid: the run long, the arming tick, the tick sample of Y + 6;
+    an 8N1 frame after each, as sent. Against the model in every cycle at
+    tick periods 8.02, 54.254 and 3.3; the same stimuli at 16x (3.3), where
+    nothing starts from them either."""
+    rng = random.Random("uart-rx-long-start-refused-or-false")
+    await start(dut)
+    refused = false = 0
+    for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        shapes = []
+        for kind, shape in (("refused", LONG_REFUSED), ("false", LONG_FALSE)) * 2:
+            _, edge, first = long_shape(stim, period, shape)
+            runs = low_runs(stim, edge, stim.ticks[first + 5])
+            arm = arming_tick(stim, runs)
+            base = 6 if kind == "refused" else 2
+            assert OS == 16 or arm == first + base, f"{grid}: {kind} armed on {arm}"
+            shapes.append((kind, first))
+            stim.frame(rng.getrandbits(8))
+            stim.idle(2 * OS)
+        label = f"long start refused or false, {grid}"
+        exp = await run_long_case(dut, stim, label, f"long-refused-{grid}", [])
+        if OS != 8:
+            continue
+        ticks = stim.ticks
+        for kind, first in shapes:
+            where = f"{label}: {kind} from tick {first}"
+            if kind == "refused":
+                assert exp.sync[ticks[first + 6]] == 1, f"{where}: Y + 6 sampled low"
+                window = range(ticks[first] - 1, ticks[first + 6 + OS])
+                assert all(exp.idle[c] for c in window), f"{where}: the receiver left HUNT"
+                refused += 1
+            else:
+                # the long start in the cycle after tick A + 2 (still
+                # HUNT), START from the next through the re-qualification
+                # tick A + 6, a false start there
+                busy = range(ticks[first + 2] + 2, ticks[first + 6] + 1)
+                assert not any(exp.idle[c] for c in busy) and exp.idle[ticks[first + 6] + 1], \
+                    f"{where}: idle_o {[exp.idle[c] for c in busy]}"
+                false += 1
+        assert len(exp.false_starts) == sum(1 for kind, _ in shapes if kind == "false"), \
+            f"{label}: false starts {exp.false_starts}"
+    if OS == 8:
+        dut._log.info("%d long starts refused at base 6, %d false starts after a long start",
+                      refused, false)
+        dut._log.info("cover: cp_rx_long_start (refused by its re-qualification sample)")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def long_start_held_through_adoption(dut):
+    """cp_rx_long_adopt, spec 4.3 ("Long start") and 2.3: LONG_TO_START
+    frames (long_start armed on tick A + 2) with adopt_i high in the cycle
+    after the arming tick, and (above four clocks a tick) in that cycle and
+    the next: long_start holds
+    through the adoption cycles and the frame starts in the first cycle
+    after them, placed for its first tick (base 2) and received as sent.
+    The tick grid phase keeps ticks out of the adoption cycles and the start
+    cycle (a tick in the start cycle is not counted, which would move the
+    samples one tick later).
+    Against the model in every cycle at tick periods 8.02, 54.254 and 3.3;
+    the same stimuli at 16x (3.3), where adopt_i holds the filter's start."""
+    rng = random.Random("uart-rx-long-start-adoption")
+    await start(dut)
+    held = 0
+    for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases, holds = [], []
+        # two adoption cycles and the start cycle fit between two ticks
+        # only from a tick period of four clocks on
+        for count in (1, 2, 1, 2) if period > 4 else (1, 1):
+            # No tick in the adoption cycles (a tick there would end
+            # long_start) nor in the start cycle after them: spec 4.3 does
+            # not count a tick in the HUNT->START cycle, while the long
+            # start's tcnt (base - 2) is that of the cycle after tick E.
+            def fits(stim, first, count=count):
+                return pulse_fits(period, 2)(stim, first) and \
+                    stim._tick(first + 3) > stim._tick(first + 2) + count + 1
+            index, edge, first = long_shape(stim, period, LONG_TO_START, rng.getrandbits(8) | 1,
+                                            "early", fits)
+            arm = stim.ticks[first + 2]
+            if OS == 8:
+                stim.adopts |= {arm + k for k in range(1, count + 1)}
+                holds.append((index, arm + count + 1))
+            cases.append((index, edge, first, (0,), (2,)))
+            stim.idle(2 * OS)
+        if OS == 16:
+            # the filter's start cycle, after its flip on the third low sample
+            plain = stim.build(random.Random(f"long-adopt-plain-{grid}"))
+            stim.adopts = {f.start_cycle for f in plain.frames}
+        label = f"long start held through adoption, {grid}"
+        exp = await run_long_case(dut, stim, label, f"long-adopt-{grid}", cases)
+        for index, cycle in holds:
+            frame = exp.frames[index]
+            assert frame.start_cycle == cycle, \
+                f"{label}: frame {index} started in cycle {frame.start_cycle}, want {cycle}"
+            held += 1
+    if OS == 8:
+        dut._log.info("%d long starts held through one or two adoption cycles", held)
+        dut._log.info("cover: cp_rx_long_adopt")
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def long_start_gap_from_gap_early(dut):
+    """cp_rx_gap (long start), spec 4.3 ("Long start", "Idle gap"): the first
+    frame after reset a LONG_TO_DATA frame (a long start after tick A + 7,
+    base 7), idle_gap set so that the idle count in the cycle after tick A
+    + 2, where a clean start would have come (gap_early), is just at the
+    threshold (idle_gap x 8 ticks: gap set), or one tick short of it (gap
+    clear, though the count at the long start, five ticks later, is over
+    it): the count is every tick from reset through tick A + 2 (in HUNT on a
+    high filtered line). Frame as sent, its gap flag as reckoned, against
+    the model in every cycle at tick periods 8.02, 54.254 and 3.3; the same
+    stimuli at 16x (3.3) against the model."""
+    rng = random.Random("uart-rx-long-start-gap")
+    await start(dut)
+    flags = []
+    for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        for short in (0, 1):
+            stim = GridStimulus(rng, acc_w, baud_inc)
+            stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+            # ticks 0 .. A + 2 counted: A + 3 = idle_gap x 8 - short
+            index, edge, first = long_shape(
+                stim, period, LONG_TO_DATA, rng.getrandbits(8) | 1, "tick",
+                pulse_fits(period, 2), lambda at: at >= 16 and (at + 3 + short) % 8 == 0)
+            gap_bits = (first + 3 + short) // 8
+            # the settings from cycle 0 on, now that the count is known
+            assert stim.cfg_schedule[-1][0] == 0
+            stim.cfg = ChCfg(**{**stim.cfg.__dict__, "idle_gap": gap_bits})
+            stim.cfg_schedule[-1] = (0, stim.cfg)
+            stim.idle(2 * OS)
+            label = f"long start gap flag, {grid}, idle count {first + 3} for idle_gap " \
+                    f"{gap_bits}"
+            exp = await run_long_case(dut, stim, label, f"long-gap-{grid}-{short}",
+                                      [(index, edge, first, (0,), (7,))])
+            if OS == 8:
+                frame = exp.frames[index]
+                assert frame.gap == 1 - short, f"{label}: gap {frame.gap}"
+                flags.append(frame.gap)
+    if OS == 8:
+        dut._log.info("long starts at base 7: gap flags %s from gap_early", flags)
