@@ -23,7 +23,7 @@ prove_clear: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang ot_pkg.sv ot_uart_pkg.sv ot_sync_2ff.sv ot_tick_gen.sv ot_glitch_filter.sv ot_uart_rx.sv ot_trig_match.sv ot_channel.sv fv_ot_channel.sv --top fv_ot_channel --allow-hierarchical-const
+read_slang ot_pkg.sv ot_uart_pkg.sv ot_sync_2ff.sv ot_tick_gen.sv ot_low_run.sv ot_glitch_filter.sv ot_uart_rx.sv ot_trig_match.sv ot_channel.sv fv_ot_channel.sv --top fv_ot_channel --allow-hierarchical-const
 prep -top fv_ot_channel
 prove: chformal -assert -remove c:p_clear_only_on_change
 prove_clear: chformal -assert -remove c:* c:p_clear_only_on_change %d
@@ -34,6 +34,7 @@ prove_clear: chformal -assert -remove c:* c:p_clear_only_on_change %d
 ../rtl/uart/ot_uart_pkg.sv
 ../rtl/common/ot_sync_2ff.sv
 ../rtl/uart/ot_tick_gen.sv
+../rtl/uart/ot_low_run.sv
 ../rtl/uart/ot_glitch_filter.sv
 ../rtl/uart/ot_uart_rx.sv
 ../rtl/uart/ot_trig_match.sv

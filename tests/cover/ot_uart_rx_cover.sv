@@ -57,6 +57,8 @@ module ot_uart_rx_cover
     input logic                             stop_val,
     input logic                             late_data,
     input logic                             late_false_start,
+    input logic                             long_ready,
+    input logic                             start_data,
     input logic    [             DataW-1:0] data_q,
     input logic    [             DataW-1:0] data_late
 );
@@ -71,6 +73,9 @@ module ot_uart_rx_cover
   localparam logic [$clog2(OVERSAMPLE)-1:0] TcntHalf = ($clog2(OVERSAMPLE))'(Half);
   // The largest 8x start estimate: a lead of 3, START from HALF-1.
   localparam logic [$clog2(OVERSAMPLE)-1:0] EstMax = ($clog2(OVERSAMPLE))'(5);
+  // The 8x long start to START placed for the edge a clean start follows:
+  // the edge's third tick is the one the filter's flip would come on.
+  localparam logic [$clog2(OVERSAMPLE)-1:0] BaseClean = ($clog2(OVERSAMPLE))'(2);
 
   // A start edge latched while the receiver was in START, whose START then
   // ended as a false start: the next start takes that edge's timestamp.
@@ -479,6 +484,40 @@ module ot_uart_rx_cover
       cover property (@(posedge clk_i) disable iff (!rst_ni) done_o && started_high_q
                       && frame_clean);
     end
+  end
+  // At 8x a start on a still-high filtered line after a long low run (spec
+  // 4.3, "Long start"): to START for a seven-sample start bit with a high
+  // pulse on its third to fifth tick samples, behind a long first low run
+  // (base 2); straight to DATA, placed for an edge whose re-qualification
+  // tick has passed (base 6 or 7); and armed but refused, that tick's sample
+  // high. The arm and the base live in the receiver's 8x vote block.
+  if (OVERSAMPLE == 8) begin : g_long_start_to_start
+    cp_rx_long_start :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && line_i && !start_data
+                    && g_vote.base_age == BaseClean);
+  end
+  if (OVERSAMPLE == 8) begin : g_long_start_to_data
+    cp_rx_long_start :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && start_data);
+  end
+  if (OVERSAMPLE == 8) begin : g_long_start_refused
+    cp_rx_long_start :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.long_start_q && !long_ready
+                    && in_hunt && cfg_i.enable && !adopt_i && line_i);
+  end
+  // At 8x an arm for a long start survives an adoption cycle off a tick: it
+  // is still set in the cycle after it.
+  if (OVERSAMPLE == 8) begin : g_long_adopt
+    logic adopt_armed_q;  // the last cycle adopted, off a tick, with the arm set
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        adopt_armed_q <= 1'b0;
+      end else begin
+        adopt_armed_q <= g_vote.long_start_q && adopt_i && in_hunt && !tick_i;
+      end
+    end
+    cp_rx_long_adopt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) adopt_armed_q && g_vote.long_start_q);
   end
   if (1) begin : g_in_frame
     cp_reset_in_operation :

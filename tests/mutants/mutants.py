@@ -53,6 +53,7 @@ UART_TESTS = {
     "ot_sync_2ff": "test_sync_2ff:w1_default",
     "ot_ram_1r1w": "test_ram_1r1w:default",
     "ot_tick_gen": "test_tick_gen:default",
+    "ot_low_run": "test_low_run:acc_w24",
     "ot_glitch_filter": "test_glitch_filter:default",
     "ot_uart_rx": "test_uart_rx:os16",
     "ot_trig_match": "test_trig_match:default",
