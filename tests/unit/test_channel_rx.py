@@ -2435,14 +2435,12 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     right behind it, and each right behind a clean frame with a clean frame
     right behind it. Against the bytes sent: each frame gives one record,
     with its data, no parity error, framing error, break or trigger, the
-    gap flag 1 after the idle gap and 0 for a clean frame right behind a
-    frame, and the timestamp of its own start edge (ts one more than the
-    cycle in which the synchronized line first shows it, in this harness);
-    every frame and hit also as the model gives it. The gap flag of a frame
-    with a pulse right behind a frame is the model's alone: the ticks of
-    its start bit before a flip that the pulse delays count as idle (spec
-    4.3, "Idle gap"), those before a long start with base 3 or more do not.
-    With ``base_seven`` the tick pattern must give start bits whose low run
+    gap flag 1 after the idle gap and 0 for a frame right behind a frame
+    (the ticks of a start bit before a flip that its pulse delays, or before
+    a long start, are not idle: spec 4.3, "Idle gap"), and the timestamp of
+    its own start edge (ts one more than the cycle in which the synchronized
+    line first shows it, in this harness); every frame and hit also as the
+    model gives it. With ``base_seven`` the tick pattern must give start bits whose low run
     before a pulse on the third to fifth tick samples is not long (spec
     4.6): the run after the pulse starts the frame, straight to DATA (spec
     4.3, "Which edge Y is")."""
@@ -2459,12 +2457,10 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     expected, starts, described = [], [], []
     covered_by = {}             # (pass, tick samples covered) -> pulses
     exact, short_run = {}, {}   # pass -> pulses on exactly the third to fifth (short run before)
-    gap_set = {}                # tick samples covered -> frames with a pulse right behind
-                                # a frame whose gap flag is 1
 
     async def send_frame(start_ps, role, gap_flag, combo=None, bit0=None):
         """One frame from start_ps, with the pulse of ``combo`` if given, its
-        gap flag ``gap_flag`` (None: the model's); returns its bit edges and
+        gap flag ``gap_flag``; returns its bit edges and
         their synchronized cycles."""
         edge_times, sync_edges = t3_edges(bench, start_ps, bit_ps, 10)
         edge = sync_edges[0]
@@ -2507,17 +2503,11 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
         for bit0 in (1, 0):
             lead_ps = t3_lead_time(bench, grid, earliest, combo[0], bit_ps, rng)
             lead_times, _ = await send_frame(lead_ps, "behind, clean frame before", 1)
-            edge_times, _ = await send_frame(lead_times[10], "behind", None, combo, bit0)
+            edge_times, _ = await send_frame(lead_times[10], "behind", 0, combo, bit0)
             _, sync_edges = await send_frame(edge_times[10], "behind, frame behind", 0)
             earliest = sync_edges[10] + gap
     await Timer(int(3 * bit_ps), unit="ps")
     received = t3_received(bench, t3_spans(starts, period))
-    for index, got in enumerate(received):
-        if expected[index][5] is None and len(got) == 1:
-            expected[index] = expected[index][:5] + (got[0].gap,) + expected[index][6:]
-            if got[0].gap:
-                covered = described[index][2]
-                gap_set[covered] = gap_set.get(covered, 0) + 1
     wrong = [index for index, got in enumerate(received)
              if [t3_record_fields(frame) for frame in got] != [expected[index]]]
     wrong_by = {}
@@ -2535,14 +2525,12 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
                   "samples covered): %s; on exactly the third to fifth, by pass: %s, of them "
                   "with the low run before the pulse not long (spec 4.6): %s; %d records, %d "
                   "frames not as sent (data, flags, gap flag or timestamp) by (frame, tick "
-                  "samples covered, data bit 0): %s; frames with a pulse right behind a frame "
-                  "whose gap flag is 1, by tick samples covered: %s", label, len(places), OS - 1,
+                  "samples covered, data bit 0): %s", label, len(places), OS - 1,
                   OS,
                   [place[1] for place in places], len(combos), limit, limit, T3_START_GAP_BITS,
                   len(expected), pulse_frames, dict(sorted(covered_by.items())),
                   dict(sorted(exact.items())), dict(sorted(short_run.items())),
-                  len(bench.frames), len(wrong), dict(sorted(wrong_by.items())),
-                  dict(sorted(gap_set.items())))
+                  len(bench.frames), len(wrong), dict(sorted(wrong_by.items())))
     for index in wrong[:6]:
         near = [(cycle, t3_record_fields(frame)) for cycle, frame in bench.frames
                 if starts[index] <= cycle < (starts + [math.inf] * 2)[index + 2]]
