@@ -60,12 +60,12 @@ then runs the test command:
     make lint test elab coverage formal mutants
 
 Measured once in a fresh clone with an empty HOME on this project's
-8-core machine, with a layout finishing and other test runs beside it:
-`.ci/run` passed in 22 min 37 s of wall time and 142 minutes of CPU time
-(8,017 s user + 474 s system, by `/usr/bin/time`), most of it `make test`
-(610 cases passed, 3 listed known failures); `make coverage` took
+8-core machine, with a netlist check and another test run beside it:
+`.ci/run` passed in 21 min 32 s of wall time and 144 minutes of CPU time
+(8,172 s user + 475 s system, by `/usr/bin/time`), most of it `make test`
+(654 cases passed, no known failure listed); `make coverage` took
 seconds (it merged the data `make test` wrote). On a two-core machine that
-CPU time is about 71 minutes of wall time if both cores stay busy; a run on
+CPU time is about 72 minutes of wall time if both cores stay busy; a run on
 two cores was not made. Of `tests/dht` only the line filter's unit test
 (`test_dht_line_filter`) and a short top-level test of pulses of about the
 filter's length (`test_dht_lone_pulse`) are in the suite; its other tests
@@ -209,11 +209,11 @@ The integrator's obligations are in the spec, section 1.4.
 | T2 at 8x (a figure, the target is 16x) | - | 8N2, 115,200 baud: 0 errors in 2,000 frames at -5.255% and at +3.500% | `make test` (`test_channel_rx` variants `t2_os8_minus`, `t2_os8_plus`) |
 | T3 glitches | pulses under two ticks never start a frame or change a bit | filter alone: 15,382 single pulses of every length from 1 to ceil(2P) clock samples at every tick phase, both polarities, at tick periods P of 27.127, 54.254, 3.3 and 8 clocks: none flipped it; at 16x, 115,200 baud: pulses of 1 to 55 clock samples (2P = 54.25) at every tick phase, 17,640 in every bit of 1,764 frames and 1,764 on the idle line, and at a tick period of 3.3 clocks 5,920 in 592 frames and 592 on the idle line: no bit changed, no frame started; at 8x, 115,200 baud: pulses of 1 to 109 clock samples (2P = 108.5) at every tick phase, 25,740 in the start, data and stop bits of 8,580 frames and 6,435 on the idle line, and at 3.3 clocks 2,368 in 790 frames and 592 on the idle line: no bit changed, no frame started; on the stop samples, pulses of every length up to ceil(2P) from the clock of the tick two before a first or second stop sample tick, to that tick's clock or the clock after it, and exactly on its three tick samples, both levels, in 8N1 and 8N2 frames: at 16x, 115,200 baud, 1,014 pulses in 676 frames (32 of them exactly on three tick samples), at 8x, 115,200 baud, 1,986 in 1,324 frames (29), and at 8x and 3.3 clocks 3,000 in 2,000 frames (398): every record as sent, no framing error or break, none lost or added; at the top level, a pulse of 55 or 109 samples on three ticks on an idle line before a frame and before data bit 3's sample, at 16x and 8x: gap flag and data as sent; and a pulse on the three tick samples ending at the first stop sample tick (8x: 109 samples at P = 54.254, 7 at P = 3.3) or on the three ticks before it (16x: 55 samples) in 0x5A and 0x00, each followed at once by 0xA5: every record as sent, with its trigger bit; a frame right behind a low pulse on the last stop bit (every length and placement of the stop-sample sweep, 8N1 and 8N2), with one pulse of its own from the clock of a bit's second tick sample, ending on its last, or in its stop bit, both levels, also on exactly three tick samples: at 16x, 115,200 baud, 338 pairs, and at 3.3 clocks 500; at 8x, 115,200 baud, 662 pairs, and at 3.3 clocks 1,000: every record as sent, every frame behind placed for its own start edge (17 of the 1,000 at 3.3 clocks one tick before it, as spec 4.3 gives); at the top level at 8x, 54.254 and 3.3 clocks, 0xA5 right behind 0x5A's stop-sample pulse with a pulse of its own in data bit 0, data bit 3 or its stop bit, behind 0x5A's second stop bit at 8N2, and with the cycles of a reported capture (0x5A from 5,701, its pulse 9,871 to 9,979, 0xA5 from 10,042 with a pulse at 10,530 to 10,638): 0x11, 0x5A, 0xA5 as sent with their trigger bits, 0xA5 stamped with the pulse's edge (spec 4.4); at 8x, the reported cases at the top level (N_CH 8, ACC_W 32): 0x5A with a low pulse on the third to fifth tick samples of its seven-sample stop bit after data bit 7 = 0 and 0xA5 right behind, at 8.020 and 9.44 clocks a tick, a high pulse early in the start bit of 0x8D (3.3 clocks) and of 0x75 (9.44 clocks), and a high pulse on the third to fifth tick samples of the seven-sample start bits of 0xBF and 0x8D (8.020 clocks) and 0x75 (9.44 clocks), data bit 0 high: every record as sent, a hit, stamped at its own start edge; at the top level at 8.020 clocks two low pulses of 17 samples three high tick samples apart on an idle line: no record, no trigger; one, three high tick samples and 0x8D: 0x8D as sent, a hit, stamped with the pulse's edge (spec 4.4); a high pulse of every length under two ticks at every start clock of a start bit's first three tick periods, at every tick phase, after an idle gap and back to back, in runs of up to hundreds of such frames and in runs of up to five each followed at once by a clean frame: 4,653 frames at 3.3 clocks, 1,274 and 1,520 at 4.29, 5,522, 5,713 and 6,840 at 9.44, 1,080 and 1,354 at 115,200 baud (lengths 107 to 109) and 8,086 at 8.02: every record as sent (at 8.02 clocks, 54 of them with a seven-sample start bit and a pulse on exactly three of its tick samples); at every start-edge place whose start bit holds seven tick samples, a high pulse of every length from 1 to ceil(2P) clock samples on each three consecutive of its tick samples (from the first one's clock, or ending on the third one's), data bit 0 high and low, after an idle gap and right behind a clean frame, with a clean frame behind it: 12,740 frames (5,096 with a pulse) at 8.02 clocks, 9,120 at 9.44, and 3,140, 1,200 and 1,960 at 2.1, 2.2 and 2.6 clocks (at 2.1 also the long start straight to DATA, spec 4.3): every record as sent, stamped at its own start edge (the previous release: 31, 5, 95, 23 and 38 not as sent); on an idle line, two low pulses under two ticks with three high tick samples between them and no frame: no record, in 441, 2,312 and 3,249 pairs at 3.3, 8.02 and 9.44 clocks; one such pulse, three high tick samples and a frame: 112, 1,360 and 1,900 frames as sent; a low pulse on every three consecutive tick samples of a last stop bit of seven or eight samples after a 0 data or parity bit (8N1, 8E1, 8O1), the next frame right behind: 154, 384, 372 and 156 frames at 3.3, 8.02, 9.44 clocks and 115,200 baud, every record as sent | `make test` (`test_glitch_filter`; `test_uart_rx` variant `os8`; `test_channel_rx` variants `t3_sweep_os16`, `t3_sweep_os8_a` to `t3_sweep_os8_d`, `os16`, `t3_os8`, `t3_start_os8_a` to `t3_start_os8_e`, `t3_start_runs_os8_a` to `t3_start_runs_os8_c`, `t3_stop_set_os8`, `t3_seven_os8_a` to `t3_seven_os8_c`, `t3_idle_os8`; `test_low_run`; `test_top_t3_glitch`; `test_top_t3_stop` variants `default`, `os8`, `os8_fast`; `test_top_t3_os8_cases`) |
 | tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
-| coverage | 90% of lines and branches, every test-plan point | 1,052/1,052 lines and 461/461 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 77 test-plan points hit | `make coverage` |
-| formal | key control properties proved | odeon_trig's and the shared units: 50 properties (and 9 lemmas) proved unbounded (PDR or k-induction), 30 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length and its set | `make formal` |
+| coverage | 90% of lines and branches, every test-plan point | 1,099/1,099 lines and 486/486 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 80 test-plan points hit | `make coverage` |
+| formal | key control properties proved | odeon_trig's and the shared units: 52 properties (and 13 lemmas) proved unbounded (PDR or k-induction), 33 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length and its set; the low-run measure exact against its definition at every increment (ACC_W 8) | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (275 diodes inserted); worst setup slack +3.43 ns (slow corner, 20 ns period; the path from `arm_i` through the hold buffers its 0 ns minimum delay needs into the trigger event counter), worst hold slack +0.13 ns (fast corner), no setup or hold violation; 3,590 hold buffers inserted at the clock tree (the ports' 0 ns minimum delays); 302,511 um^2 of cells after synthesis, 381,662 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, on this RTL and these constraints) |
-| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on the same RTL) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (234 diodes inserted); worst setup slack +3.22 ns (slow corner, 20 ns period; the path from `arm_i` through the hold buffers its 0 ns minimum delay needs into the trigger event counter), worst hold slack +0.12 ns (fast corner), no setup or hold violation; 3,503 hold buffers inserted (3,501 at the clock tree, 2 after global routing; the ports' 0 ns minimum delays); 302,327 um^2 of cells after synthesis, 380,187 um^2 after routing at 51% utilization | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, and these constraints; on the RTL of this release but for two later edits inside the receiver's OVERSAMPLE 8 branch, with `ot_channel` at OVERSAMPLE 16 proved equal to the final RTL's by a Yosys equivalence check, 1,332 cells) |
+| netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on its netlist) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode; in the layout, the line paths from pin to first synchronizer flop (SCLK / CS / MOSI / MISO, late paths): slow corner data 0.56 / 0.44 / 0.57 / 0.50 ns, clock 1.88 / 1.85 / 1.87 / 1.87 ns, offset -1.31 / -1.41 / -1.30 / -1.37 ns, spread 0.11 ns with the early paths; fast corner data 0.22 / 0.16 / 0.22 / 0.18 ns, clock 0.77 / 0.76 / 0.76 / 0.76 ns, offset -0.55 / -0.60 / -0.55 / -0.58 ns, spread 0.05 ns; inside the 2 ns band of m that the constraints check (`doc/odeon_spi.rst` 8) with 0.16 ns to spare at the late end (fast corner) and 0.46 ns at the early end (slow corner) | `make test` (`test_spi_s1`); the line paths `make pnr BLOCK=spi` (its `line_paths.rpt`, on the layout of the SPI clock row) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
 | SPI coverage | 90% of lines and branches, every test-plan point | 849/853 lines (99.5%) and 339/345 branches (98.3%) of the `odeon_spi` units, shared ones included, no exclusion; all 46 test-plan points hit | `make coverage` |
@@ -249,7 +249,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 142 minutes, about 71 minutes on a two-core machine, measured on eight cores with other runs beside it; no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's CPU time is about 144 minutes, about 72 minutes on a two-core machine, measured on eight cores with other runs beside it; no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
