@@ -5,13 +5,11 @@ module ot_low_run_cover #(
 ) (
     input logic             clk_i,
     input logic             rst_ni,
-    input logic             tick_i,
     input logic [ACC_W-1:0] phase_i,
     input logic             line_i,
     input logic             long_o,
     input logic             line_prev_q,
     input logic [ACC_W-1:0] run_phase_q,
-    input logic [      1:0] run_ticks_q,
     input logic [      1:0] run_ticks
 );
 
@@ -20,12 +18,11 @@ module ot_low_run_cover #(
   localparam logic [1:0] TicksPhase = 2'd2;
   localparam logic [1:0] TicksLong = 2'd3;
 
-  logic       long_q;  // long_o in the last cycle
-  logic [1:0] ticks_on;  // K of this cycle, were the run to go on through it
-  logic       long_on;  // ... and long_o with it
+  logic long_q;  // long_o in the last cycle
+  logic long_on;  // long_o of this cycle, were the run to go on through it
 
-  assign ticks_on = (tick_i && (run_ticks_q != TicksLong)) ? run_ticks_q + 2'd1 : run_ticks_q;
-  assign long_on = (ticks_on == TicksLong) || ((ticks_on == TicksPhase) && (phase_i >= run_phase_q));
+  // run_ticks is the unit's K of this cycle whatever the line does.
+  assign long_on = (run_ticks == TicksLong) || ((run_ticks == TicksPhase) && (phase_i >= run_phase_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
