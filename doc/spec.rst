@@ -222,7 +222,9 @@ apply wins).
 A channel is at an **idle point** in every cycle in which no frame is in
 progress: receiver in HUNT (whatever the line level), BREAK_WAIT or
 LINE_WAIT, and every cycle of a disabled channel (whose receiver is always in
-one of those states). A channel *adopts* in any cycle in which its pending
+one of those states). At OVERSAMPLE = 8 a HUNT cycle in which a start may go
+straight to DATA is not one (a long start past its re-qualification tick, or
+a deferred start on that tick, whatever it reads; section 4.3, HUNT). A channel *adopts* in any cycle in which its pending
 flag is set and it is at an idle point (or in any cycle when the settings
 are unchanged, below). In that cycle it copies the pending
 channel part (clamped) into its active configuration and clears its flag;
@@ -233,7 +235,8 @@ leaves the flag set, so the channel adopts the newer copy at its next idle
 point.
 
 Per cycle, with ``pend`` the channel's pending flag, ``idle`` the receiver's
-state in this cycle being HUNT, BREAK_WAIT or LINE_WAIT, and ``same`` the
+idle flag (section 4.5: its state HUNT, BREAK_WAIT or LINE_WAIT, but for the
+8x start just named), and ``same`` the
 clamped pending part being equal to the active configuration in every field
 and bit::
 
@@ -245,11 +248,16 @@ and bit::
 So an adoption that changes the settings happens only at an idle point.
 
 * **Adoption wins over a start.** In a cycle with ``change`` the receiver
-  does not leave HUNT; if the line is still low in the next cycle the frame
-  starts then, under the new settings (its timestamp is the latched edge,
-  section 4.4, so it is not moved). A frame therefore starts and ends under
-  one set of settings. An unchanged adoption does not hold the receiver: a
-  start in that cycle goes ahead.
+  does not leave HUNT, and the start comes in a later cycle under the new
+  settings (section 4.3, HUNT, "Deferred start"). At OVERSAMPLE = 16 a line
+  still low in the next cycle starts the frame then, its timestamp the
+  latched edge (section 4.4). At OVERSAMPLE = 8 the start comes in the first
+  cycle without a change, placed as it would have been in the cycle it was
+  deferred from, whatever ticks the cycles between hold: samples, timestamp
+  and gap flag (the gap condition of the idle time before it is taken there,
+  with the ``idle_gap`` then in force). A frame therefore starts and ends
+  under one set of settings. An unchanged adoption does not hold the
+  receiver: a start in that cycle goes ahead.
 * An adoption in BREAK_WAIT or LINE_WAIT leaves the receiver in that state:
   it creates no record, and "one break record, then none until the line
   idles" still holds, counted in the new bit time from then on.
@@ -420,14 +428,42 @@ in HUNT with the line low goes to LINE_WAIT as well.)
 Per cycle, in each state:
 
 HUNT
-  ``tcnt <= 0``. If ``enable`` and ``line == 0`` and this is not an adoption
-  cycle (section 2.3): go to START, with ``tcnt <= 0`` at OS = 16 and
-  ``tcnt <= lead`` at OS = 8 (below). A tick in this cycle is not counted.
-  At OS = 8 a **long start** (below, "Long start") also starts a frame, on
-  a high filtered line: to START, or to DATA. If
-  ``enable == 0`` and ``line == 0``: go to LINE_WAIT, so that a channel
-  enabled while its line is low starts its first frame on a real falling
-  edge, never on the middle of a low stretch.
+  ``tcnt <= 0``, except in a deferred start (below). If ``enable`` and
+  ``line == 0`` and this is not an adoption cycle (section 2.3): go to
+  START, with ``tcnt <= 0`` at OS = 16 and ``tcnt <= lead`` at OS = 8
+  (below). A tick in this cycle is not counted: ``tcnt`` counts the ticks
+  after it. At OS = 8 a **long start** (below, "Long start") also starts a
+  frame, on a high filtered line: to START, or to DATA. If ``enable == 0``
+  and ``line == 0``: go to LINE_WAIT, so that a channel enabled while its
+  line is low starts its first frame on a real falling edge, never on the
+  middle of a low stretch.
+
+  **Deferred start** (OS = 8). A cycle *W* in which a start would come but
+  an adoption holds it (section 2.3) places the start as a start in *W*
+  would be placed: ``defer`` (reset 0) sets, ``tcnt`` loads what the start
+  would load, and the start's timestamp and staleness (section 4.4), gap
+  flag ("Idle gap", below) and ``shift`` are taken; *W*'s tick is not
+  counted. In each later cycle in HUNT with ``defer`` and ``enable``, a tick
+  counts as in START (``tcnt`` wrapping at OS - 1 on its way to HALF-1), and
+  the tick on which START would take the re-qualification (``tcnt ==
+  HALF-1``) takes it there: if it reads 1 it is a false start (``defer``
+  clears, nothing starts, the idle count clears); else the frame starts in
+  that cycle straight to DATA with ``tcnt <= 0`` and bit index 0, a vote
+  left to the next clock sample settling as in START. Any other such cycle
+  that is not an adoption cycle starts the frame, to START with ``tcnt``
+  counted on by its tick. So the samples lie where a start in *W* would
+  have put them, whatever ticks the adoption cycles and the start cycle
+  hold. ``defer`` clears in the start cycle, on a false start and in a
+  cycle without ``enable`` (``tcnt <= 0`` then). At OS = 16 there is no
+  ``defer``: a line still low after the adoption cycle starts the frame with
+  ``tcnt <= 0`` as any start.
+
+  A HUNT cycle with ``enable`` in which a start goes straight to DATA is not
+  an idle point (section 2.3): one with ``defer``, a tick and ``tcnt ==
+  HALF-1`` (whatever the re-qualification reads), and a long start to DATA
+  (below). The channel adopts no change in it, so no such start is
+  deferred; ``idle`` is 0 in it (section 4.5), and the receiver starts the
+  frame there whatever ``adopt_i``.
 
 START
   On a tick: if ``tcnt == HALF-1`` then, if ``bv == 0``, go to DATA with
@@ -525,24 +561,25 @@ the HUNT→START cycle (reset values in brackets):
   clock sample after ``hist[0]``, is this cycle's ``sync`` where the
   previous cycle had a tick, else ``nhist[0]``. In a cycle after a tick,
   ``nhist[0] <= sync``; on a tick, ``nhist[1] <= n0``.
-* ``age`` (3 bits, 7): ticks since the raw start edge, saturating at 7. On a
-  tick: ``age <= 0`` if the edge register of section 4.4 has loaded since
-  the last such reset, in this cycle or before (the start edge's first
-  tick, whatever it samples), else ``age <= min(age + 1, 7)``.
+* ``age`` (4 bits, 15): ticks since the raw start edge, saturating at 15.
+  On a tick: ``age <= 0`` if the edge register of section 4.4 has loaded
+  since the last such reset, in this cycle or before (the start edge's
+  first tick, whatever it samples), else ``age <= min(age + 1, 15)``.
   ``edge_new`` (reset 0) holds that the edge register has loaded and no
   tick has taken it yet.
-* ``next_age`` (3 bits, 7): ticks since the *next edge*, the first falling
-  edge of ``sync`` after the start edge that comes in a cycle with ``line
-  == 1`` while the edge register is locked (section 4.4); saturating at 7.
+* ``next_age`` (4 bits, 15): ticks since the *next edge*, the first
+  falling edge of ``sync`` after the start edge that comes in a cycle with
+  ``line == 1`` while the edge register is locked (section 4.4); saturating
+  at 15.
   On a tick: ``next_age <= 0`` when ``age`` resets, and when ``next_wait``
   is set and such an edge came in this cycle or is pending (``next_new``):
   the next edge's first tick, whatever it samples; then ``next_wait``
-  clears. Else ``next_age <= min(next_age + 1, 7)``. ``next_wait`` (reset 0) sets when the edge register loads,
+  clears. Else ``next_age <= min(next_age + 1, 15)``. ``next_wait`` (reset 0) sets when the edge register loads,
   also in a cycle whose tick takes a pending next edge; ``next_new`` (reset
   0) sets on such an edge while ``next_wait`` is set and clears when a tick
   takes it or the register loads. Without a next edge ``next_age == age``.
-* ``shift`` (2 bits, 0): ``bound - est`` (below) of the frame, taken in its
-  HUNT→START cycle: the ticks by which its samples lie after its bound
+* ``shift`` (2 bits, 0): ``bound - est`` (below) of the frame, taken in the
+  cycle that places it (its HUNT→START cycle, or *W* of a deferred start): the ticks by which its samples lie after its bound
   edge *Z* (below; at most 2).
 * ``edge_in_frame``, ``edge_at_stop`` (reset 0): where the start edge lies,
   decided on the tick that resets ``age`` (both clear when the register
@@ -573,7 +610,11 @@ for j = 0 or 1, ``n[j] != v``::
             age                               otherwise
     bound = next_age if edge_in_frame and stop_gap, else age
     est   = min(base, max(4, bound - 2))      (at most 5)
-    lead  = est - 2                           (read in the HUNT→START cycle)
+    lead  = est - 2                           (read in the cycle that places the start)
+
+with ``age`` and ``next_age`` read capped at 7 (``min(age, 7)``) in ``base``,
+``bound`` and ``est``; the long start (below) reads ``lbase`` and
+``lbound``, the same two expressions of the ages as they are.
 
 This is section 4.2's extra clock sample: three votes of one level count as
 a majority only when that level also held on the clock before the first of
@@ -614,7 +655,7 @@ frame that starts at once), the samples are placed for a start edge whose
 first tick is tick ``E - est``. With *A* the start edge's first tick (the
 first tick at or after the edge, whatever it samples, section 4.4) and *B*
 the next edge's (*B* = *A* when none
-came), each taken no more than seven ticks before *E* (the ages saturate),
+came), each taken no more than seven ticks before *E* (the ages are capped),
 they follow the base edge *Y*:
 
   ====================== ==================== =====================================
@@ -720,17 +761,17 @@ passed:
 
 * ``long_seen`` (reset 0): ``long`` was 1 in a cycle since the last tick.
   It sets in a cycle with ``long`` and no tick, and clears on every tick.
-* ``long_start`` (reset 0) sets on a tick in HUNT with ``enable`` that
-  starts no frame itself, with ``long`` or ``long_seen``, with
-  ``edge_lock`` set (section 4.4; a low run that began while the channel
-  was disabled leaves it clear, and is no start bit: see HUNT) and with
-  ``age`` below 7 or reset by this tick (so that ``age`` and ``next_age``
-  are exact after it), and clears on every other tick. In a cycle without a
-  tick it holds only through an adoption cycle in HUNT with ``enable``,
-  whose start it defers to the next cycle, and clears otherwise.
-* A cycle in HUNT with ``enable``, ``line == 1``, ``long_start`` and no
-  adoption is a **long start** if its re-qualification (below) holds. A
-  cycle with ``line == 0`` starts as above, whatever ``long_start``.
+* ``long_start`` (reset 0) is 1 in the cycle after a tick in HUNT with
+  ``enable`` and no ``defer`` that starts no frame and places none itself,
+  with ``long`` or ``long_seen`` and with ``edge_lock`` set (section 4.4; a
+  low run that began while the channel was disabled leaves it clear, and is
+  no start bit: see HUNT), and 0 in every other cycle.
+* A cycle in HUNT with ``enable``, no ``defer``, ``line == 1``,
+  ``long_start`` and ``lbase`` at most 7 (so that the edge it follows lies
+  within the bit count, exactly: the ages saturate only at 15) is a **long
+  start** if its re-qualification (below) holds; in an adoption cycle it
+  is deferred as above. A cycle with ``line == 0`` starts as above,
+  whatever ``long_start``.
 
 On a low run that the line keeps, with the increment constant since the
 generator's last tick before the run, the filter flips no later than the
@@ -738,20 +779,20 @@ first tick at or after the cycle in which ``long`` first holds: the run then cov
 only for a run that ended before the filter passed it, in the cycle after
 the third tick at or after the run's first clock, where a clean start bit's
 flip would come. It places the samples for *Y*, the edge the estimate
-follows, without the bounds of ``est``: with ``base`` as above,
+follows, without the bounds of ``est``: with ``lbase`` as above,
 
-* ``base`` 5 or less: go to START with ``tcnt <= base - 2`` (``lead`` for
-  ``est = base``, wrapped as above when negative); the re-qualification
+* ``lbase`` 5 or less: go to START with ``tcnt <= lbase - 2`` (``lead`` for
+  ``est = lbase``, wrapped as above when negative); the re-qualification
   comes on tick Y + 6 as for any start.
-* ``base`` 6 or 7: tick Y + 6, the re-qualification's, has passed. Go to
-  DATA with ``tcnt <= base - 6`` and bit index 0 if the tick sample of tick
-  Y + 6 was 0; if it was 1, nothing starts and ``long_start`` clears. For
-  ``base`` 6 that is the arming tick's sample (``hist[0]``), after which
-  the run may have ended; for 7 it is the tick before the arming one, which
-  the long run covers (it began at least two ticks before the arming tick),
-  so only ``base`` 6 is checked.
+* ``lbase`` 6 or 7: tick Y + 6, the re-qualification's, has passed. Go to
+  DATA with ``tcnt <= lbase - 6`` and bit index 0 if the tick sample of tick
+  Y + 6 was 0; if it was 1, nothing starts. For ``lbase`` 6 that is the
+  arming tick's sample (``hist[0]``), after which the run may have ended;
+  for 7 it is the tick before the arming one, which the long run covers (it
+  began at least two ticks before the arming tick), so only ``lbase`` 6 is
+  checked. Such a start is not an idle point (HUNT).
 
-``shift`` is ``bound - base``. The start is a HUNT→START cycle for every
+``shift`` is ``lbound - lbase``. The start is a HUNT→START cycle for every
 other rule that names one (the timestamp of section 4.4, ``stale``, the idle
 count and the gap flag).
 
@@ -761,10 +802,14 @@ more), its third tick is A + 2 and ``base`` is 2, the timing of a clean
 start. Where the low run before the pulse is not long, the run after it is
 (it lasts more than three tick periods): it began at the pulse's end, the
 pulse covered the start bit's third to fifth tick samples, and for a start
-edge after the stop bit the long start comes after tick A + 7 with ``base``
+edge after the stop bit the long start comes after tick A + 7 with ``lbase``
 7; the re-qualification sample A + 6 lies in that run. Behind a low pulse in
 the previous frame's stop bit (the first row above) *Y* is *B*, the frame's
-own start edge.
+own start edge; behind one on the stop reference tick or the tick after it
+(the second row) ``lbase = max(next_age, age - 2)`` follows *B* as well
+where the pulse's edge lies a tick or two before it, also when ``age`` has
+passed 7 by the arming tick (a long start after tick B + 7, where the run
+before the pulse is not long).
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,
@@ -779,8 +824,9 @@ or break) or in the second stop's decision cycle (its sample tick at OS =
 receiver loads its frame register and raises ``frame_valid`` (section 4.5).
 
 **Idle gap.** ``idle_ticks`` (12 bits, saturating at 4095, reset 0) counts
-ticks spent in HUNT with ``line == 1`` and clears on the HUNT→START cycle. On
-that cycle the frame's ``gap`` flag is latched as
+ticks spent in HUNT with ``line == 1`` and clears on the HUNT→START cycle. In
+the cycle that places the start (that one, or *W* of a deferred start) the
+frame's ``gap`` flag is latched as
 ``idle_gap != 0 && idle_ticks >= idle_gap * OS``. At OS = 8 a start that
 comes more than two ticks after its start edge's first tick (``age`` above
 2: a flip delayed by a pulse in the start bit, or a long start) latches
@@ -818,8 +864,10 @@ high long enough for the filter to pass it. In every receiver state:
   and on one in a completion cycle that sets the filter (that load locks
   it again).
 
-On the HUNT→START cycle (or a long start, section 4.3) the edge register is copied into the frame's
-timestamp. So a pulse shorter than two ticks inside the start bit, which
+In the cycle that places a start (its HUNT→START cycle, a long start, or at
+OS = 8 the adoption cycle *W* that defers it, section 4.3) the edge register
+is copied into the frame's timestamp, and the edge's staleness (below) into
+the frame's. So a pulse shorter than two ticks inside the start bit, which
 never flips the filter, never moves the timestamp either; later edges (a
 glitch inside the frame) never move it; and a real start edge that falls
 while a false start is being rejected, after a high level that the filter
@@ -844,7 +892,8 @@ arm takes effect and the two after it (an edge latched then was sampled on
   since: a falling edge while ``edge_lock`` is set replaces nothing) is
   *stale*;
 * a frame that starts on a stale edge, or is in progress or completes during
-  ``ts_clear``, is **dropped whole**: the receiver still follows it on the
+  ``ts_clear`` (a deferred start is in progress from the cycle that places
+  it, section 4.3), is **dropped whole**: the receiver still follows it on the
   line, but it raises no ``data_done``, no stop strobe (so no ``hit`` and no
   trigger), no ``done`` (so no history change) and no record;
 * a completed frame still waiting for the packer is discarded at the end of
@@ -877,7 +926,9 @@ a ``ts_clear`` cycle clears the held ``capt`` (the frame is dropped anyway).
 A frame dropped under section 4.4 has no strobe, so it never has ``capt``.
 
 **Idle and in flight.** ``idle`` is 1 in every cycle with the receiver in
-HUNT, BREAK_WAIT or LINE_WAIT (section 2.3), whatever the line level.
+HUNT, BREAK_WAIT or LINE_WAIT (section 2.3), whatever the line level, except
+a HUNT cycle at OS = 8 in which a start may go straight to DATA (a long
+start to DATA, a deferred start's re-qualification tick; section 4.3, HUNT).
 ``inflight`` is combinational from flops::
 
     inflight = (state == STOP2 && held capt) || (frame_valid && frame.capt)
@@ -1878,13 +1929,15 @@ and burst length below. Widths in brackets; one bit where none is given.
   clamped), ``hit_i`` (the matcher's hit gated with the controller's
   ``fire``, same cycle as ``strobe_o``: the frame's ``trigger`` field),
   ``capture_i`` (the controller's ``capture``: the frame's ``capt`` bit at
-  its strobe), ``adopt_i`` (an adoption in this cycle: no start),
+  its strobe), ``adopt_i`` (an adoption in this cycle: no start; at
+  OVERSAMPLE 8 a start deferred, and ignored in a cycle without ``idle_o``),
   ``low_long_i`` (the low-run measure's ``long_o`` at OVERSAMPLE 8, for the
   long start; unused at 16),
   ``frame_ready_i``;
   out ``filt_set_o`` (at OVERSAMPLE 8, a frame completion with ``s == 1``
   on a low filtered line, section 4.3, STOP1; 0 at 16), ``idle_o`` (HUNT,
-  BREAK_WAIT or LINE_WAIT), ``inflight_o`` (a frame
+  BREAK_WAIT or LINE_WAIT, but not a cycle at 8 in which a start may go
+  straight to DATA, section 4.5), ``inflight_o`` (a frame
   with ``capt`` set is between its strobe and the packer's grant), ``data_done_o`` (one cycle, the
   cycle after the last data bit was sampled: ``data_o`` is complete),
   ``data_o[9]`` (data assembled so far, LSB aligned once complete; held until
@@ -2094,8 +2147,17 @@ cp_rx_long_start             at OVERSAMPLE 8, a long start to START (``base``
                              its third to fifth tick samples), one to DATA
                              (``base`` 6 or 7), and one refused by its
                              re-qualification sample
-cp_rx_long_adopt             at OVERSAMPLE 8, ``long_start`` held through an
-                             adoption cycle
+cp_rx_long_adopt             at OVERSAMPLE 8, a long start to START deferred
+                             by an adoption cycle
+cp_rx_defer_tick             at OVERSAMPLE 8, a deferred start with a tick
+                             counted in a later adoption cycle, one with a
+                             tick counted in its start cycle, and one whose
+                             re-qualification comes in HUNT (passed and
+                             failed)
+cp_rx_start_firm             at OVERSAMPLE 8, a HUNT cycle with a start
+                             straight to DATA (a long start past its
+                             re-qualification, a deferred re-qualification)
+                             and ``idle`` 0 in it
 cp_low_run_long              ``long`` reached with K == 2 (the phase compare)
                              and with K == 3, and a run that ends one clock
                              short of it

@@ -229,10 +229,11 @@ module ot_channel
   `OT_ASSERT(a_active_held, !adopt_change |=> $stable(active_cfg_q))
   // The active configuration moves only after an adoption at an idle point.
   `OT_ASSERT(a_active_moves_at_idle, !$stable(active_cfg_q) |-> $past(adopt_o && rx_idle))
-  // A frame starts and ends under one set of settings: the cycle after a
-  // change still finds the receiver idle, and no frame sees the copy move.
-  `OT_ASSERT(a_change_no_start, adopt_change |=> rx_idle)
-  `OT_ASSERT(a_frame_one_cfg, !rx_idle |-> $stable(active_cfg_q))
+  // A frame starts and ends under one set of settings: the copy never moves
+  // at the end of a cycle with a frame in progress. (The receiver asserts
+  // that a change starts no frame; at 8x the cycle after it can hold a
+  // start straight to DATA, which is not an idle point.)
+  `OT_ASSERT(a_frame_one_cfg, !rx_idle |=> $stable(active_cfg_q))
   // Unchanged settings leave the active copy alone.
   `OT_ASSERT(a_same_keeps_cfg, adopt_o && cfg_same |=> $stable(active_cfg_q))
   // A disabled channel is always at an idle point.

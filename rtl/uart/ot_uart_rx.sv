@@ -3,8 +3,9 @@
 // majority vote of the synchronized line, timed from an estimate of the start
 // edge, its stop decisions one clock after their tick, a stop bit it reads
 // high setting the filter, a low run too long for a glitch starting a frame
-// the filter has not passed), break and idle-gap detection, the start-edge
-// timestamp, and a one-entry frame register.
+// the filter has not passed, a start an adoption defers kept on its timing),
+// break and idle-gap detection, the start-edge timestamp, and a one-entry
+// frame register.
 `include "ot_assert.svh"
 
 module ot_uart_rx
@@ -111,6 +112,15 @@ module ot_uart_rx
   logic      [  TcntW-1:0] start_tcnt;  // tcnt loaded on the HUNT->START cycle
   logic                    long_ready;  // at 8x: a long start may come in this cycle
   logic                    start_data;  // at 8x: this start is a long one straight to DATA
+  logic                    start_req;  // a new start is due in this cycle
+  logic                    start_hold;  // an adoption holds this cycle's start
+  logic                    start_place;  // this cycle places a start: samples, timestamp, gap
+  logic                    start_to_data;  // the start in this cycle goes straight to DATA
+  logic                    defer_q;  // at 8x: a deferred start's timing runs on in tcnt
+  logic                    defer_begin;  // at 8x: this adoption cycle defers a start
+  logic                    defer_run;  // at 8x: a deferred start is pending in this cycle
+  logic                    start_firm;  // at 8x: a start straight to DATA, which nothing defers
+  rx_state_e               time_state;  // the state whose tick rules tcnt follows
   logic                    gap_cond;  // the idle-gap condition of the present count
   logic                    gap_at_start;  // the gap flag a start in this cycle latches
   logic                    tick_bit_last;
@@ -173,14 +183,17 @@ module ot_uart_rx
   // for the first falling edge after it.
   if (OVERSAMPLE == 8) begin : g_vote
     localparam int unsigned HistW = 4;
-    // The ages count to 7, which the 8x tick counter's width holds.
-    localparam int unsigned AgeW = TcntW;
+    // The ages count to 15: the estimate reads them capped at a bit's 7
+    // ticks, the long start whole, so that the edge it follows is exact
+    // when the raw start edge lies up to eight ticks before it.
+    localparam int unsigned AgeW = TcntW + 1;
     localparam int unsigned VoteW = 3;
     localparam int unsigned Votes = HistW + 1;
     // A run of three votes can begin at the oldest, second or third vote.
     localparam int unsigned RunLen = 3;
     localparam int unsigned RunStarts = Votes - RunLen + 1;
     localparam logic [AgeW-1:0] AgeMax = '1;
+    localparam logic [AgeW-1:0] AgeCap = AgeW'(OVERSAMPLE - 1);
     // An edge more than this many ticks before the flip may be a low pulse's
     // just before the real edge: the samples move towards the flip, ...
     localparam logic [AgeW-1:0] FlipAgeMax = AgeW'(4);
@@ -190,14 +203,14 @@ module ot_uart_rx
     // many ticks later, for the same reason.
     localparam logic [AgeW-1:0] LateMax = AgeW'(2);
     // The largest estimate, which the lead of 3 at HALF-1 holds.
-    localparam logic [AgeW-1:0] EstMax = AgeMax - LateMax;
+    localparam logic [AgeW-1:0] EstMax = AgeCap - LateMax;
     // On a clean line the filter flips this many ticks after the raw edge.
     localparam logic [AgeW-1:0] FilterDelay = AgeW'(2);
     // The lead is est_age - FilterDelay, -2..3 ticks. A negative lead loads
     // tcnt that many ticks short of a full bit count (OS + lead): START then
     // counts up through OS-1, wraps to 0 like any bit count and reaches
     // HALF-1 after HALF - lead ticks, the same as for a lead of 0..3.
-    localparam logic [TcntW-1:0] TcntLeadMax = EstMax - FilterDelay;
+    localparam logic [TcntW-1:0] TcntLeadMax = TcntW'(EstMax - FilterDelay);
     localparam logic [TcntW-1:0] TcntLeadWrap = TcntW'(OVERSAMPLE - int'(FilterDelay));
     localparam logic [VoteW-1:0] VoteMajority = VoteW'(3);
     // A bare majority: the minority's count of two, or the majority's three.
@@ -213,11 +226,17 @@ module ot_uart_rx
     logic [RunStarts-2:0] nhist_q;  // the clock sample after hist_q[1] ([1]) and hist_q[0]
     logic                 tick_prev_q;  // a tick in the previous cycle
     logic                 after_newest;  // the clock sample after hist_q[0]
-    logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating at 7
+    logic [     AgeW-1:0] age_q;  // ticks since the raw start edge, saturating at 15
     logic [     AgeW-1:0] age_d;
-    logic [     AgeW-1:0] next_age_q;  // ticks since the next edge (else the start edge), to 7
+    logic [     AgeW-1:0] next_age_q;  // ticks since the next edge (else the start edge), to 15
     logic [     AgeW-1:0] next_age_d;
-    logic [     AgeW-1:0] age_late;  // age - LateMax, at least 0
+    logic [     AgeW-1:0] age_cap;  // the ages capped at AgeCap, for the estimate
+    logic [     AgeW-1:0] next_age_cap;
+    logic [     AgeW-1:0] age_late;  // age_cap - LateMax, at least 0
+    logic [     AgeW-1:0] long_age_late;  // age - LateMax, at least 0
+    logic [     AgeW-1:0] long_base;  // base_age of the whole ages, for the long start
+    logic [     AgeW-1:0] long_bound;  // bound_age of the whole ages
+    logic [     AgeW-1:0] place_bound;  // the bound age of a start placed in this cycle
     logic [     AgeW-1:0] base_age;  // ticks since the edge the samples follow
     logic [     AgeW-1:0] bound_age;  // ticks since the edge they stay at most LateMax after
     logic [     AgeW-1:0] bound_late;  // bound_age - LateMax, at least 0
@@ -253,6 +272,8 @@ module ot_uart_rx
     logic                 long_start_d;
     logic                 long_arm;
     logic                 long_refused;  // a long start to DATA whose start bit sampled high
+    logic                 long_exact;  // the edge the long start follows lies within the bit count
+    logic                 defer_d;
     logic                 gap_early_q;  // the gap condition where a clean flip would come
 
     // The raw start edge is the one the edge register takes (a falling edge
@@ -298,7 +319,7 @@ module ot_uart_rx
         ((state_q == RX_STOP2) || ((state_q == RX_STOP1) && !cfg_i.two_stop));
     assign in_frame = ((state_q == RX_DATA) || (state_q == RX_PARITY) || (state_q == RX_STOP1) ||
                        (state_q == RX_STOP2)) && !ref_passed_q;
-    assign ref_shift_d = ShiftW'(bound_age - place_age);
+    assign ref_shift_d = ShiftW'(place_bound - place_age);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -357,7 +378,7 @@ module ot_uart_rx
           edge_in_frame_q <= 1'b0;
           edge_at_stop_q  <= 1'b0;
         end
-        if (start_detect) begin
+        if (start_place) begin
           ref_shift_q  <= ref_shift_d;
           ref_passed_q <= 1'b0;
         end else if (ref_stop_tick) begin
@@ -378,18 +399,27 @@ module ot_uart_rx
     // FlipAgeMax, so that the samples move towards the flip from an edge
     // long before it, but by no more than to LateMax ticks after the next
     // edge (first case) or the start edge (the others).
-    assign age_late = (age_q > LateMax) ? (age_q - LateMax) : '0;
+    assign age_cap = (age_q > AgeCap) ? AgeCap : age_q;
+    assign next_age_cap = (next_age_q > AgeCap) ? AgeCap : next_age_q;
+    assign age_late = (age_cap > LateMax) ? (age_cap - LateMax) : '0;
+    assign long_age_late = (age_q > LateMax) ? (age_q - LateMax) : '0;
 
     always_comb begin
       if (edge_in_frame_q && stop_gap_q) begin
-        base_age  = next_age_q;
-        bound_age = next_age_q;
+        base_age   = next_age_cap;
+        bound_age  = next_age_cap;
+        long_base  = next_age_q;
+        long_bound = next_age_q;
       end else if (edge_in_frame_q || edge_at_stop_q) begin
-        base_age  = (next_age_q > age_late) ? next_age_q : age_late;
-        bound_age = age_q;
+        base_age   = (next_age_cap > age_late) ? next_age_cap : age_late;
+        bound_age  = age_cap;
+        long_base  = (next_age_q > long_age_late) ? next_age_q : long_age_late;
+        long_bound = age_q;
       end else begin
-        base_age  = age_q;
-        bound_age = age_q;
+        base_age   = age_cap;
+        bound_age  = age_cap;
+        long_base  = age_q;
+        long_bound = age_q;
       end
     end
 
@@ -477,22 +507,50 @@ module ot_uart_rx
     // tick comes, in the next cycle on a still-high filtered line, only for
     // a run that ended first. It is placed for the followed edge without the
     // flip's bounds: the run, not the flip, proves the start bit. The arm
-    // needs the ages exact after its tick and the edge register locked: a
-    // low run that began while the channel was disabled left it unlocked,
-    // and is no start bit. The arm survives an adoption cycle.
-    assign long_arm = tick_i && (state_q == RX_HUNT) && cfg_i.enable && !start_detect &&
-        edge_lock_q && (low_long_i || long_seen_q) && (raw_edge || (age_q != AgeMax));
-    assign long_start_d = tick_i ? long_arm :
-                          (long_start_q && (state_q == RX_HUNT) && cfg_i.enable && adopt_i);
-    // A start on a high filtered line can only be a long start.
-    assign place_age = line_i ? base_age : est_age;
-    assign start_data = line_i && (base_age >= RequalAge);
+    // needs the edge register locked: a low run that began while the
+    // channel was disabled left it unlocked, and is no start bit. The start
+    // comes in the cycle after the arm, or is deferred from it like any
+    // other.
+    assign long_arm = tick_i && (state_q == RX_HUNT) && cfg_i.enable && !defer_q &&
+        !start_place && edge_lock_q && (low_long_i || long_seen_q);
+    assign long_start_d = long_arm;
+    // A start on a high filtered line can only be a long start. It follows
+    // the edge the estimate follows, counted in the whole ages: behind a low
+    // pulse in the previous stop bit the raw start edge can lie more than
+    // seven ticks before the arm, the frame's own edge no more.
+    assign long_exact = (long_base <= AgeCap);
+    assign place_age = line_i ? long_base : est_age;
+    assign place_bound = line_i ? long_bound : bound_age;
+    assign start_data = line_i && (long_base >= RequalAge);
     // Past its re-qualification tick, the start bit's own sample at Y + 6
     // must have been low. For an edge seven ticks back that is the tick
     // before the arming one, which the long run itself covers; for six it
     // is the arming tick, after which the run may have ended.
-    assign long_refused = (base_age == RequalAge) && hist_q[0];
-    assign long_ready = long_start_q && !long_refused;
+    assign long_refused = (long_base == RequalAge) && hist_q[0];
+    assign long_ready = long_start_q && long_exact && !long_refused;
+
+    // ------------------------------------------------------ deferred start
+    // An adoption cycle starts no frame. The start it holds is placed there
+    // as it would have started, and its timing runs on in tcnt, counted as
+    // START counts it, until a cycle without an adoption starts it; the
+    // re-qualification, if its tick comes first, is taken in HUNT and starts
+    // the frame straight to DATA. That cycle, like a long start to DATA, is
+    // not an idle point, so no adoption holds a start whose start bit is
+    // already qualified.
+    assign defer_begin = start_req && start_hold;
+    assign defer_run = defer_q && (state_q == RX_HUNT) && cfg_i.enable;
+    assign defer_d = defer_begin || (defer_run && !start_detect && !false_start);
+    assign start_firm = (state_q == RX_HUNT) && cfg_i.enable &&
+        ((defer_run && tick_half_last) || (!defer_q && line_i && long_ready && start_data));
+    assign time_state = defer_run ? RX_START : state_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        defer_q <= 1'b0;
+      end else begin
+        defer_q <= defer_d;
+      end
+    end
     // A start later than a clean start bit's flip (delayed by a pulse in
     // the start bit, or a long start) takes the gap flag as it stood after
     // the start edge's third tick, so that the start bit's ticks before it
@@ -524,11 +582,11 @@ module ot_uart_rx
     // ticks after the re-qualification tick.
     always_comb begin
       if (start_data) begin
-        start_tcnt = base_age - RequalAge;
+        start_tcnt = TcntW'(long_base - RequalAge);
       end else if (place_age >= FilterDelay) begin
-        start_tcnt = place_age - FilterDelay;
+        start_tcnt = TcntW'(place_age - FilterDelay);
       end else begin
-        start_tcnt = TcntLeadWrap + place_age;
+        start_tcnt = TcntLeadWrap + TcntW'(place_age);
       end
     end
 
@@ -539,15 +597,16 @@ module ot_uart_rx
     `OT_ASSERT(a_edge_place_one, !(edge_in_frame_q && edge_at_stop_q))
     `OT_ASSERT(a_est_age_range, est_age <= EstMax && est_age <= base_age)
     `OT_ASSERT(a_ref_shift_range, bound_age - est_age <= LateMax)
-    `OT_ASSERT(a_place_shift_range, place_age <= bound_age && bound_age - place_age <= LateMax)
+    `OT_ASSERT(a_place_shift_range,
+               start_place |-> place_age <= place_bound && place_bound - place_age <= LateMax)
     // The stop reference comes once per frame, on or before its last stop sample tick.
     `OT_ASSERT(
         a_ref_before_stop,
         stop_tick && (state_q == RX_STOP2 || !cfg_i.two_stop) |-> ref_passed_q || ref_stop_tick)
     // Without a next edge every place of the start edge gives its estimate.
-    `OT_ASSERT(a_est_age_plain, next_age_q == age_q |-> base_age == age_q)
+    `OT_ASSERT(a_est_age_plain, next_age_q == age_q |-> base_age == age_cap && long_base == age_q)
     `OT_ASSERT(a_age_at_start,
-               start_detect |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
+               start_place |-> start_tcnt <= TcntLeadMax || start_tcnt >= TcntLeadWrap)
     `OT_ASSERT(a_tcnt_start,
                state_q == RX_START |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
     `OT_ASSERT(a_hist_hold_off_tick,
@@ -573,14 +632,21 @@ module ot_uart_rx
     `OT_ASSERT(a_stop_due_state,
                stop_due_q |-> tcnt_q == '0 && (state_q == RX_STOP1 || state_q == RX_STOP2))
     `OT_ASSERT(a_stop_due_no_tick_event, stop_due_q |-> !stop_tick)
-    // A start on a high filtered line is a long start armed on the last
-    // tick, or held over an adoption cycle since; to DATA only past its
-    // re-qualification tick, with that tick's sample low.
-    `OT_ASSERT(a_long_start_armed, start_detect && line_i |-> long_start_q)
-    `OT_ASSERT(a_long_start_held, long_start_q && !$past(tick_i) |-> $past(long_start_q && adopt_i))
+    // A start placed on a high filtered line is a long start armed on the
+    // last tick; to DATA only past its re-qualification tick, with that
+    // tick's sample low.
+    `OT_ASSERT(a_long_start_armed, start_place && line_i |-> long_start_q && long_exact)
+    `OT_ASSERT(a_long_start_one, long_start_q |-> $past(tick_i))
     `OT_ASSERT(a_long_data_requal,
-               start_detect && start_data |->
-               !((base_age == RequalAge) ? hist_q[0] : hist_q[1]) && start_tcnt <= 1)
+               start_place && start_data |->
+               !((long_base == RequalAge) ? hist_q[0] : hist_q[1]) && start_tcnt <= 1)
+    // A long start straight to DATA is never deferred, and a deferred
+    // start's timing stays within START's count until the frame starts.
+    `OT_ASSERT(a_long_data_firm, start_req && start_data |-> start_detect)
+    `OT_ASSERT(a_defer_hunt, defer_q |-> state_q == RX_HUNT)
+    `OT_ASSERT(a_defer_tcnt, defer_run |-> tcnt_q <= TcntHalfLast || tcnt_q >= TcntLeadWrap)
+    `OT_ASSERT(a_defer_begin_place, defer_begin |-> start_place && !start_detect && !start_firm)
+    `OT_ASSERT(a_firm_starts, start_firm && !false_start |-> start_detect)
     `OT_ASSERT(a_long_seen_clears, tick_i |=> !long_seen_q)
 `endif
   end else begin : g_line
@@ -594,6 +660,13 @@ module ot_uart_rx
     // The start bit leaves the filter room for any pulse under two ticks.
     assign long_ready   = 1'b0;
     assign start_data   = 1'b0;
+    // A start an adoption holds comes once the line is still low after it,
+    // counted from that cycle like any start.
+    assign defer_q      = 1'b0;
+    assign defer_begin  = 1'b0;
+    assign defer_run    = 1'b0;
+    assign start_firm   = 1'b0;
+    assign time_state   = state_q;
     assign gap_at_start = gap_cond;
 
 `ifndef SYNTHESIS
@@ -604,9 +677,15 @@ module ot_uart_rx
   assign tick_bit_last = tick_i && (tcnt_q == TcntBitLast);
   assign tick_half_last = tick_i && (tcnt_q == TcntHalfLast);
   // An adoption cycle starts no frame, so a frame starts and ends under one
-  // set of settings; a line still low in the next cycle starts it then.
-  assign start_detect = (state_q == RX_HUNT) && cfg_i.enable && !adopt_i && (!line_i || long_ready);
-  assign requal_sample = (state_q == RX_START) && tick_half_last;
+  // set of settings; at 16x a line still low in the next cycle starts it
+  // then, at 8x the deferred start is placed where it was held. A start
+  // straight to DATA is not at an idle point, where no adoption comes.
+  assign start_req = (state_q == RX_HUNT) && cfg_i.enable && !defer_q && (!line_i || long_ready);
+  assign start_hold = adopt_i && !start_firm;
+  assign start_detect = (start_req || (defer_run && !false_start)) && !start_hold;
+  assign start_place = (start_detect && !defer_q) || defer_begin;
+  assign start_to_data = defer_q ? requal_sample : start_data;
+  assign requal_sample = (time_state == RX_START) && tick_half_last;
   // A re-qualification left to the next clock sample goes on to DATA and
   // turns into a false start there if that sample is high.
   assign requal_fail = requal_sample && samp_val && !samp_late;
@@ -632,14 +711,15 @@ module ot_uart_rx
   // sample restarts the idle bit time. A negative 8x lead starts START's
   // count above HALF-1, and it wraps at OS-1 on its way there. A tick in an
   // 8x first-stop decision cycle counts towards the second stop bit only.
-  assign tick_last = (state_q == RX_START) ? tick_half_last : tick_bit_last;
+  // A deferred start's count runs on in HUNT by START's rules.
+  assign tick_last = (time_state == RX_START) ? tick_half_last : tick_bit_last;
 
   always_comb begin
     tcnt_d = tcnt_q;
-    if (start_detect) begin
+    if (start_place) begin
       tcnt_d = start_tcnt;
-    end else if ((state_q == RX_HUNT) || (state_q == RX_LINE_WAIT) || late_false_start ||
-                 stop_end) begin
+    end else if (((state_q == RX_HUNT) && !defer_run) || (state_q == RX_LINE_WAIT) ||
+                 late_false_start || stop_end) begin
       tcnt_d = '0;
     end else if (tick_i) begin
       if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
@@ -662,7 +742,7 @@ module ot_uart_rx
       // middle of a low stretch.
       RX_HUNT: begin
         if (start_detect) begin
-          state_d = start_data ? RX_DATA : RX_START;
+          state_d = start_to_data ? RX_DATA : RX_START;
         end else if (!cfg_i.enable && !line_i) begin
           state_d = RX_LINE_WAIT;
         end
@@ -904,7 +984,7 @@ module ot_uart_rx
       gap_q        <= 1'b0;
     end else begin
       idle_ticks_q <= idle_ticks_d;
-      if (start_detect) begin
+      if (start_place) begin
         gap_q <= gap_at_start;
       end
     end
@@ -962,7 +1042,9 @@ module ot_uart_rx
       if (edge_load) begin
         edge_ts_q <= ts_i;
       end
-      if (start_detect) begin
+      // A deferred start takes them where it is placed: edges in the
+      // cycles that defer it belong to its start bit.
+      if (start_place) begin
         start_ts_q <= edge_ts_q;
       end
       // ts_clear_i spans the arm cycle and the synchronizer's latency after
@@ -975,7 +1057,7 @@ module ot_uart_rx
       end
       if (ts_clear_i) begin
         frame_stale_q <= 1'b1;
-      end else if (start_detect) begin
+      end else if (start_place) begin
         frame_stale_q <= edge_stale_q;
       end
     end
@@ -1009,8 +1091,10 @@ module ot_uart_rx
     end
   end
 
-  // No frame is in progress in these states, whatever the line does.
-  assign idle_o = (state_q == RX_HUNT) || (state_q == RX_BREAK_WAIT) || (state_q == RX_LINE_WAIT);
+  // No frame is in progress in these states, whatever the line does, but
+  // for a start straight to DATA, whose start bit is already qualified.
+  assign idle_o = ((state_q == RX_HUNT) && !start_firm) || (state_q == RX_BREAK_WAIT) ||
+      (state_q == RX_LINE_WAIT);
   // A captured frame is on its way from its strobe until the packer takes it.
   assign inflight_o = ((state_q == RX_STOP2) && capt_q) || (frame_valid_q && frame_q.capt);
   // A clear in the data_done cycle drops the frame as well.
@@ -1032,7 +1116,7 @@ module ot_uart_rx
   assign state_known = state_q inside {RX_HUNT, RX_START, RX_DATA, RX_PARITY, RX_STOP1, RX_STOP2,
                                        RX_BREAK_WAIT, RX_LINE_WAIT};
   `OT_ASSERT(a_state_legal, state_known)
-  `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT |-> tcnt_q == '0)
+  `OT_ASSERT(a_tcnt_hunt, state_q == RX_HUNT && !defer_q |-> tcnt_q == '0)
   `OT_ASSERT(a_tcnt_line_wait, state_q == RX_LINE_WAIT |-> tcnt_q == '0)
   // A completed frame hunts on a high stop sample, on a low filtered line
   // only by setting the filter; a low stop sample waits for the line.
@@ -1063,6 +1147,11 @@ module ot_uart_rx
   // A disabled receiver never leaves the idle states.
   `OT_ASSERT(a_disabled_idle, idle_o && !cfg_i.enable |=> idle_o)
   `OT_ASSERT(a_adopt_hunt_stays, state_q == RX_HUNT && adopt_i |=> state_q != RX_START)
+  // An adoption at an idle point starts no frame; the channel adopts a
+  // change only there.
+  `OT_ASSERT(a_adopt_no_start, adopt_i && idle_o |-> !start_detect)
+  `OT_ASSERT(a_adopt_stays_idle,
+             adopt_i && idle_o |=> state_q inside {RX_HUNT, RX_BREAK_WAIT, RX_LINE_WAIT})
   `OT_ASSERT(a_idle_no_event, idle_o |-> !strobe_o && !done_o && !data_done_q)
   // The capture bit needs a strobe taken while capturing.
   `OT_ASSERT(a_capt_at_strobe,
@@ -1111,7 +1200,7 @@ module ot_uart_rx
   `OT_ASSERT(a_late_no_event, late_fix_q |-> !any_event)
   // A false start outside START is the settled re-qualification, and only
   // in the cycle after its tick.
-  `OT_ASSERT(a_false_start_late, false_start && state_q != RX_START |-> late_false_start)
+  `OT_ASSERT(a_false_start_late, false_start && time_state != RX_START |-> late_false_start)
   `OT_ASSERT(a_late_false_start, late_false_start |-> $past(requal_sample))
   `OT_ASSERT(a_late_false_start_hunt, late_false_start |=> state_q == RX_HUNT && tcnt_q == '0)
   `OT_ASSERT(a_data_o_settled, !late_data |-> data_o == data_q)
