@@ -33,7 +33,8 @@ IDLE_TICKS_MAX = 4095
 # at or after the start edge the edge register takes, whatever it samples,
 # ``next_age`` from that of the next edge (the first falling edge after it on
 # a high filtered line while the register is locked; without one it equals
-# ``age``); both saturate at 7. Where the start edge lies against the previous
+# ``age``); both saturate at 15, and the estimate reads them capped at 7
+# (AGE_MAX), the long start as they are. Where the start edge lies against the previous
 # frame's stop reference tick S picks the edge the samples follow (base) and
 # the one they stay at most LATE_MAX ticks after (bound): est = min(base,
 # max(4, bound - 2)), at most 5, lead = est - 2. S is the tick of the last
@@ -45,14 +46,19 @@ IDLE_TICKS_MAX = 4095
 # OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0 on its way to
 # HALF-1; a lead of 3 starts it at HALF-1.
 AGE_MAX, FLIP_AGE_MAX, LATE_MAX, FILTER_DELAY = 7, 4, 2, 2
+# The 4-bit ages' saturation (spec 4.3, ``age`` and ``next_age``).
+AGE_SAT = 15
 SHIFT_MAX = LATE_MAX
 # The rules for S of _RxEngine (stop_ref): spec 4.3's, and two for the
 # self-check's comparisons only.
 STOP_REF_RULES = {True: "bound", "bound": "bound", "base": "base", False: None, None: None}
 EST_MAX = AGE_MAX - LATE_MAX
 # The 8x long start (spec 4.3): one placed for an edge this many ticks back
-# or more has passed its re-qualification tick (Y + 6) and goes to DATA.
+# or more has passed its re-qualification tick (Y + 6) and goes to DATA; one
+# whose edge lies more than LONG_BASE_MAX ticks back (lbase, the uncapped
+# ages) does not come.
 REQUAL_AGE = 8 // 2 + FILTER_DELAY
+LONG_BASE_MAX = AGE_MAX
 LEAD_MIN, LEAD_MAX = -FILTER_DELAY, EST_MAX - FILTER_DELAY
 FILTER_MAX = 3
 NEVER = float("inf")
@@ -333,7 +339,9 @@ class GlitchFilter:
 
 
 def start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
-    """The 8x estimate ``est`` of spec 4.3, read in the HUNT->START cycle:
+    """The 8x estimate ``est`` of spec 4.3, read in the cycle that places the
+    start (its HUNT->START cycle, or the adoption cycle that defers it), the
+    ages capped at AGE_MAX:
     the samples follow the next edge when the start edge came before S with
     the line high on S or the tick after it, the next edge but at most
     LATE_MAX ticks after the start edge when it came before S otherwise or
@@ -343,11 +351,16 @@ def start_estimate(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
     return start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap)[2]
 
 
-def start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap):
+def start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap, cap=AGE_MAX):
     """(base, bound, est) of spec 4.3 (start_estimate), as ages: ``bound -
     est`` is the frame's ``shift``, the ticks by which its samples lie
     after its bound edge Z (towards the flip, or towards the next edge
-    where base follows it), at most SHIFT_MAX."""
+    where base follows it), at most SHIFT_MAX. The ages are read capped at
+    ``cap`` (spec 4.3: at 7 for the estimate); ``cap`` None reads them as
+    they are, which gives the long start's (lbase, lbound) as the first
+    two."""
+    if cap is not None:
+        age, next_age = min(age, cap), min(next_age, cap)
     if edge_in_frame and stop_gap:
         base = bound = next_age
     elif edge_in_frame or edge_at_stop:
@@ -424,7 +437,10 @@ class RxFrame:
     raised before the clear (-1 once suppressed), done_cycle is always -1 and
     line_done_cycle is where it would have completed. stop_tick_cycle is
     where the line brought the first stop sample tick, dropped or not."""
-    start_cycle: int = 0        # HUNT -> START cycle
+    start_cycle: int = 0        # HUNT -> START cycle (HUNT -> DATA at a start straight to DATA)
+    # the cycle that places the start (samples, timestamp, gap flag): the
+    # start cycle, or at 8x the adoption cycle W that deferred it (spec 4.3)
+    place_cycle: int = -1
     data_done_cycle: int = -1   # cycle after the last data sample
     stop_tick_cycle: int = -1   # first stop sample tick, at both OVERSAMPLE values
     # stop strobe (strobe_o): the first stop sample tick at 16x, the cycle
@@ -501,6 +517,18 @@ class _RxEngine:
         self.long_arms = []
         self.long_starts = []
         self.long_refused = []
+        # 8x deferred starts (spec 4.3 HUNT, "Deferred start"), one dict per
+        # adoption cycle W that deferred one: place (W), end (the cycle that
+        # started it, refused it or dropped it; -1 while pending), how
+        # ("START", "DATA": straight to DATA on the re-qualification tick,
+        # "false_start" there, "disabled": a cycle without enable),
+        # held_ticks (ticks counted in later adoption cycles), start_tick (a
+        # tick counted in the start cycle to START)
+        self.defers = []
+        # 8x HUNT cycles with a start straight to DATA (a deferred start's
+        # re-qualification tick, whatever it reads; a long start to DATA):
+        # idle_o 0 in them, no adoption of a change (spec 2.3, 4.5)
+        self.firm_cycles = []
         self.state_changes = [(-1, HUNT)]
         self.adopt_cycles = []
         self.adopt_changed = []     # per adoption: the settings changed
@@ -545,9 +573,9 @@ class _RxEngine:
         # tick has taken it yet), next_age from the one at or after the next
         # edge (next_wait: the register loaded and no tick has taken a next
         # edge since; next_new: one fell and no tick has taken it yet)
-        hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], AGE_MAX, False
+        hist, phist, age, edge_new = [1, 1, 1, 1], [1, 1, 1, 1], AGE_SAT, False
         hist_ticks = [None, None]
-        next_age, next_wait, next_new = AGE_MAX, False, False
+        next_age, next_wait, next_new = AGE_SAT, False, False
         # Where the start edge lies against the stop reference tick S of the
         # frame (the tick of its last stop bit with tcnt == OS-1 - shift),
         # decided on the tick that resets age; stop_recent: the last tick
@@ -574,11 +602,15 @@ class _RxEngine:
         high_ticks, high_early, edge_lock = HIGH_TICKS_MAX, 1, 0
         # 8x long start (spec 4.3, 4.6): the channel's low-run measure (with
         # ``acc``), long_seen (long in a cycle since the last tick),
-        # long_start (armed on a tick in HUNT); the 8x idle gap: gap_early
-        # (the gap condition in the cycle after the tick that made age 2, in
-        # every state) and gap_due (this cycle is that cycle).
+        # long_start (1 in the cycle after its arming tick in HUNT); the 8x
+        # idle gap: gap_early (the gap condition in the cycle after the tick
+        # that made age 2, in every state) and gap_due (this cycle is that
+        # cycle). The 8x deferred start (spec 4.3): defer, set by the
+        # adoption cycle that places a start it holds; its timing runs on in
+        # tcnt while the receiver stays in HUNT.
         measure = LowRun() if acc is not None and self.os == 8 else None
         long_seen, long_start, gap_early, gap_due = False, False, False, False
+        defer = False
         frame = None
         last_adopt = -1
         if cfg_schedule is not None:
@@ -694,20 +726,40 @@ class _RxEngine:
             if sync_fall:
                 fall_index += 1
             clear = cycle in clear_set
+            # -- a start straight to DATA in HUNT at 8x (spec 4.3, HUNT): a
+            # deferred start on its re-qualification tick, whatever that
+            # reads, or a long start to DATA (lbase 6 or 7, its
+            # re-qualification holding); no idle point (spec 2.3, 4.5)
+            firm = False
+            if self.os == 8 and state == HUNT and cur_cfg.enable:
+                if defer:
+                    firm = bool(tick) and tcnt == self.half - 1
+                elif line_now == 1 and long_start:
+                    lbase = start_placement(age, next_age, edge_in_frame, edge_at_stop,
+                                            stop_gap, cap=None)[0]
+                    firm = REQUAL_AGE <= lbase <= LONG_BASE_MAX \
+                        and not (lbase == REQUAL_AGE and hist[0])
+            if firm:
+                self.firm_cycles.append(cycle)
             # -- adoption (spec 2.3): adopt = pend & (idle | same); only a
-            # changing adoption (adopt_i of the receiver alone) holds HUNT
+            # changing adoption (adopt_i of the receiver alone) holds HUNT,
+            # and none in a cycle with a start straight to DATA (not idle;
+            # adopt_i ignored there)
             adopting, adopt_cfg = False, None
-            holds_start = cycle in adopt_in
+            holds_start = cycle in adopt_in and not firm
             if pending is not None:
                 index = bisect_right(pend_cycles, cycle) - 1
                 if index >= 0 and pend_cycles[index] > last_adopt:
                     adopt_cfg = clamp_ch_cfg(pending[index][1], self.acc_w)
                     same = adopt_cfg == active
-                    adopting = state in IDLE_STATES or same
+                    adopting = (state in IDLE_STATES and not firm) or same
                     holds_start = adopting and not same
 
             new_state = state
-            started = False
+            # started: this cycle starts a frame (leaves HUNT for it);
+            # placed: it places one (its start, or the adoption cycle that
+            # defers it); defer_q: the flop in this cycle
+            started, placed, defer_q = False, False, defer
             # the frame's stop reference tick S (spec 4.3): the tick of its
             # last stop bit (the first stop's with one stop bit, the
             # second's with two) on which tcnt == OS-1 - shift, its last stop
@@ -765,7 +817,9 @@ class _RxEngine:
                 new_edge = edge_reg
                 new_edge_cycle = edge_cycle
                 new_edge_stale = edge_stale if edge_stale >= 0 or not clear else cycle
-            if clear and frame is not None and state not in (HUNT, LINE_WAIT, BREAK_WAIT) \
+            # (a deferred start is in progress from the cycle that places it)
+            if clear and frame is not None and (state not in (HUNT, LINE_WAIT, BREAK_WAIT)
+                                                or defer) \
                     and not frame.dropped:
                 frame.dropped, frame.drop_cycle = 1, cycle
             # -- receiver (spec 4.3)
@@ -796,38 +850,88 @@ class _RxEngine:
             elif state == HUNT:
                 if tick and line_now == 1:
                     idle_ticks = min(idle_ticks + 1, IDLE_TICKS_MAX)
-                tcnt = 0
                 start_kind = None
-                if not cur_cfg.enable and line_now == 0:
-                    # a channel enabled while its line is low starts on a real edge
-                    new_state = LINE_WAIT
-                elif cur_cfg.enable and line_now == 0 and not holds_start:
-                    start_kind = "flip"
-                elif self.os == 8 and cur_cfg.enable and long_start and not holds_start:
-                    # a long start on a high filtered line (spec 4.3): placed
-                    # for Y (base); past tick Y + 6 only if its tick sample
-                    # was low, which for base 6 is the arming tick's (hist[0])
-                    # and for base 7 lies in the long run itself
-                    base = start_placement(age, next_age, edge_in_frame, edge_at_stop,
-                                           stop_gap)[0]
-                    if base != REQUAL_AGE or hist[0] == 0:
-                        start_kind = "long"
+                if defer:
+                    # 8x deferred start (spec 4.3, HUNT): its timing runs on
+                    # in tcnt, a tick counted as in START; the
+                    # re-qualification tick is taken here (straight to DATA,
+                    # or a false start); any other cycle without an adoption
+                    # starts it to START, its tick counted
+                    record = self.defers[-1]
+                    if not cur_cfg.enable:
+                        defer, tcnt, frame = False, 0, None
+                        record.update(end=cycle, how="disabled")
+                        if line_now == 0:
+                            new_state = LINE_WAIT
+                    elif firm and not newest and bv == 1:
+                        self.false_starts.append(cycle)
+                        idle_ticks = 0
+                        defer, tcnt, frame = False, 0, None
+                        record.update(end=cycle, how="false_start")
+                    elif firm:
+                        # a vote left to the next clock sample settles as in START
+                        new_state, tcnt, bit_index = DATA, 0, 0
+                        if newest:
+                            late_fix = ("start",)
+                    elif holds_start:
+                        if tick:
+                            tcnt = (tcnt + 1) % self.os
+                            record["held_ticks"] += 1
                     else:
-                        self.long_refused.append(cycle)
+                        new_state = START
+                        if tick:
+                            tcnt = (tcnt + 1) % self.os
+                            record["start_tick"] = True
+                    if new_state in (START, DATA):
+                        started, defer = True, False
+                        record.update(end=cycle, how=STATE_NAMES[new_state])
+                        frame.start_cycle, frame.cfg = cycle, cur_cfg
+                        idle_ticks = 0
+                        data = 0
+                else:
+                    tcnt = 0
+                    if not cur_cfg.enable and line_now == 0:
+                        # a channel enabled while its line is low starts on a real edge
+                        new_state = LINE_WAIT
+                    elif cur_cfg.enable and line_now == 0 and (self.os == 8 or not holds_start):
+                        start_kind = "flip"
+                    elif self.os == 8 and cur_cfg.enable and long_start:
+                        # a long start on a high filtered line (spec 4.3):
+                        # placed for Y (lbase, the ages as they are), which
+                        # must lie within the bit count; past tick Y + 6
+                        # only if its tick sample was low, which for lbase 6
+                        # is the arming tick's (hist[0]) and for 7 lies in
+                        # the long run itself
+                        lbase = start_placement(age, next_age, edge_in_frame, edge_at_stop,
+                                                stop_gap, cap=None)[0]
+                        if lbase > LONG_BASE_MAX:
+                            pass
+                        elif lbase != REQUAL_AGE or hist[0] == 0:
+                            start_kind = "long"
+                        else:
+                            self.long_refused.append(cycle)
+                # 8x: an adoption cycle that holds a start places it there
+                # (spec 4.3, "Deferred start"); at 16x it holds it off
+                deferred = start_kind is not None and holds_start
                 if start_kind is not None:
-                    started = True
-                    frame = RxFrame(start_cycle=cycle, ts=edge_reg, edge_cycle=edge_cycle,
-                                    cfg=cur_cfg)
+                    placed = True
+                    frame = RxFrame(start_cycle=-1 if deferred else cycle, place_cycle=cycle,
+                                    ts=edge_reg, edge_cycle=edge_cycle, cfg=cur_cfg)
                     if edge_stale >= 0 or clear:
                         frame.dropped = 1
                         frame.drop_cycle = edge_stale if edge_stale >= 0 else cycle
                     # samples placed for the edge the start edge's place
                     # picks, moved towards the flip from one long before
                     # it, but no more than two ticks past the bound (spec
-                    # 4.3); a long start places them for that edge itself
-                    base, bound, est = start_placement(age, next_age, edge_in_frame,
-                                                       edge_at_stop, stop_gap)
-                    place = base if start_kind == "long" else est
+                    # 4.3), the ages capped at 7; a long start places them
+                    # for that edge itself, the ages as they are
+                    if start_kind == "long":
+                        base, bound = start_placement(age, next_age, edge_in_frame,
+                                                      edge_at_stop, stop_gap, cap=None)[:2]
+                        place = base
+                    else:
+                        base, bound, place = start_placement(age, next_age, edge_in_frame,
+                                                             edge_at_stop, stop_gap)
                     # an 8x start later than a clean start bit's flip (age
                     # above 2: a flip delayed by a pulse in the start bit, or
                     # a long start) takes the gap flag where that flip would
@@ -835,9 +939,7 @@ class _RxEngine:
                     late_start = self.os == 8 and age > FILTER_DELAY
                     frame.gap = int(gap_early if late_start else (
                         cur_cfg.idle_gap != 0 and idle_flop >= cur_cfg.idle_gap * self.os))
-                    idle_ticks = 0
-                    data = 0
-                    new_state = START
+                    entered = START
                     lead = place - FILTER_DELAY if self.os == 8 else 0
                     self.starts.append((cycle, lead))
                     if self.os == 8:
@@ -852,8 +954,9 @@ class _RxEngine:
                         self.shifts.append((cycle, shift))
                         if start_kind == "long" and place >= REQUAL_AGE:
                             # tick Y + 6 has passed: straight to DATA, counting
-                            # the ticks since it
-                            new_state, bit_index = DATA, 0
+                            # the ticks since it (never deferred: no idle point)
+                            assert not deferred, f"8x long start to DATA deferred in {cycle}"
+                            entered, bit_index = DATA, 0
                             tcnt = place - REQUAL_AGE
                         else:
                             # a negative lead starts tcnt a full bit count short
@@ -861,7 +964,18 @@ class _RxEngine:
                                 f"8x lead {lead} in the HUNT->START cycle {cycle}"
                             tcnt = lead % self.os
                         if start_kind == "long":
-                            self.long_starts.append((cycle, base, new_state))
+                            self.long_starts.append((cycle, base, entered))
+                    if deferred:
+                        # W's tick is not counted; the idle count runs on
+                        # until the start cycle clears it
+                        defer = True
+                        self.defers.append(dict(place=cycle, end=-1, how=None, held_ticks=0,
+                                                start_tick=False))
+                    else:
+                        started = True
+                        idle_ticks = 0
+                        data = 0
+                        new_state = entered
             elif state == LINE_WAIT:
                 # A frame ended on a low stop sample: wait for the line to
                 # rise, in any cycle (not only on ticks), so that the low
@@ -955,10 +1069,9 @@ class _RxEngine:
                         and state in (DATA, PARITY, STOP1, STOP2)
                 elif edge_load:
                     edge_in_frame = edge_at_stop = False
-                age_before = age
                 if tick:
-                    age = 0 if raw_edge else min(age + 1, AGE_MAX)
-                    next_age = 0 if raw_edge or next_edge else min(next_age + 1, AGE_MAX)
+                    age = 0 if raw_edge else min(age + 1, AGE_SAT)
+                    next_age = 0 if raw_edge or next_edge else min(next_age + 1, AGE_SAT)
                     hist = [sync_now] + hist[:3]
                     phist = [sync_levels.at(cycle - 1)] + phist[:3]
                     hist_ticks = [cycle, hist_ticks[0]]
@@ -981,25 +1094,20 @@ class _RxEngine:
                     next_new = True
                 # idle gap (spec 4.3): gap_early loads in the cycle after the
                 # tick that made age 2, in every state. Long start (spec
-                # 4.3): long_start arms on a tick in HUNT with enable after a
-                # long low run, with the edge register locked (a run that
-                # began on a disabled channel leaves it clear) and the ages
-                # exact after it, and clears on every other tick; off ticks
-                # it holds only through an adoption cycle in HUNT with
-                # enable, which defers its start
+                # 4.3): long_start is 1 only in the cycle after a tick in
+                # HUNT with enable and no defer that starts and places no
+                # frame, after a long low run, with the edge register locked
+                # (a run that began on a disabled channel leaves it clear);
+                # an adoption in that cycle defers its start like any other
                 if gap_due:
                     gap_early = bool(cur_cfg.idle_gap != 0
                                      and idle_flop >= cur_cfg.idle_gap * self.os)
                 gap_due = bool(tick) and age == FILTER_DELAY
-                if tick:
-                    long_start = (state == HUNT and bool(cur_cfg.enable) and not started
-                                  and bool(long_now or long_seen) and bool(lock_flop)
-                                  and (age_before < AGE_MAX or raw_edge))
-                    if long_start:
-                        self.long_arms.append(cycle)
-                else:
-                    long_start = long_start and state == HUNT and bool(cur_cfg.enable) \
-                        and holds_start
+                long_start = bool(tick) and state == HUNT and bool(cur_cfg.enable) \
+                    and not defer_q and not started and not placed \
+                    and bool(long_now or long_seen) and bool(lock_flop)
+                if long_start:
+                    self.long_arms.append(cycle)
                 long_seen = not tick and bool(long_seen or long_now)
 
             # -- glitch filter (spec 4.2), channel only: a tick or a
@@ -1037,7 +1145,11 @@ class _RxEngine:
 
             if new_state != state:
                 self.state_changes.append((cycle + 1, new_state))
-            changed = new_state != state or line_changed or cfg_changed or holds_start
+            # a deferred start may start in any later cycle: each is looked
+            # at, and the one after its end (a copy held off by a cycle with
+            # a start straight to DATA is adopted there)
+            changed = new_state != state or line_changed or cfg_changed or holds_start \
+                or defer or defer_q or firm
             changed = changed or lock_due or late_fix is not None or stop_due is not None
             # the long start's cycle, gap_early's, and a cycle that may set
             # long_seen after a long tick, must be looked at
@@ -1115,8 +1227,19 @@ class _RxEngine:
             self.frames.append(frame)
 
     def state_at(self, cycle):
-        index = bisect_right([c for c, _ in self.state_changes], cycle)
+        cached = getattr(self, "_change_cycles", None)
+        if cached is None or len(cached) != len(self.state_changes):
+            cached = self._change_cycles = [c for c, _ in self.state_changes]
+        index = bisect_right(cached, cycle)
         return self.state_changes[index - 1][1]
+
+    def idle_at(self, cycle):
+        """idle_o in ``cycle`` (spec 4.5): the receiver in HUNT, BREAK_WAIT or
+        LINE_WAIT, except an 8x HUNT cycle with a start straight to DATA."""
+        firm = getattr(self, "_firm_set", None)
+        if firm is None or len(firm) != len(self.firm_cycles):
+            firm = self._firm_set = set(self.firm_cycles)
+        return self.state_at(cycle) in IDLE_STATES and cycle not in firm
 
 
 class RxModel:
@@ -1186,7 +1309,14 @@ class RxModel:
         self.long_arms = self.engine.long_arms
         self.long_starts = self.engine.long_starts
         self.long_refused = self.engine.long_refused
+        self.defers = self.engine.defers
+        self.firm_cycles = self.engine.firm_cycles
         return frames
+
+    def idle_at(self, cycle):
+        """The receiver's idle_o in ``cycle`` (spec 4.5): HUNT, BREAK_WAIT or
+        LINE_WAIT, but not an 8x HUNT cycle with a start straight to DATA."""
+        return self.engine.idle_at(cycle)
 
 
 class UartRxModel:
@@ -1207,7 +1337,10 @@ class UartRxModel:
         cycle with ts_clear_i high; arm_cycles: arm_start cycles, each
         expanded to its three-cycle window (see RxModel.run). Dropped frames
         go to ``self.dropped``; the frame register's discard is FrameRegister's.
-        adopt_cycles: cycles with adopt_i high (no start in them);
+        adopt_cycles: cycles with adopt_i high (no start in them; at
+        OVERSAMPLE 8 a start there is deferred, and adopt_i is ignored in a
+        cycle with a start straight to DATA, ``firm_cycles``, where idle_o
+        is 0: idle_at);
         capture_at(cycle): capture_i (None: 0). line_transitions None: line_i
         is ot_glitch_filter's output for sync_i and tick_i (spec 4.2) with
         set_i the receiver's filt_set_o, as in the channel; a list: line_i
@@ -1224,8 +1357,9 @@ class UartRxModel:
         with neither, low_long_i is 0 in every cycle (no long start comes).
         ``low_long_transitions`` holds
         the one used. ``long_arms``, ``long_starts`` and ``long_refused``
-        hold the ticks arming long_start, the long starts (cycle, base,
-        state entered) and the cycles refusing one."""
+        hold the ticks arming long_start, the long starts (cycle placing
+        it, lbase, state entered) and the cycles refusing one; ``defers``
+        the deferred starts (_RxEngine.defers)."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         self.engine = _RxEngine(self.oversample, ACC_W, ts_of)
         schedule = sorted(cfg_schedule, key=lambda item: item[0])
@@ -1243,6 +1377,8 @@ class UartRxModel:
         self.long_arms = self.engine.long_arms
         self.long_starts = self.engine.long_starts
         self.long_refused = self.engine.long_refused
+        self.defers = self.engine.defers
+        self.firm_cycles = self.engine.firm_cycles
         self.false_starts = self.engine.false_starts
         self.starts = self.engine.starts
         self.shifts = self.engine.shifts
@@ -1257,8 +1393,10 @@ class UartRxModel:
         return frames
 
     def idle_at(self, cycle, line_levels=None):
-        """idle_o: HUNT, BREAK_WAIT or LINE_WAIT (spec 12)."""
-        return self.engine.state_at(cycle) in IDLE_STATES
+        """idle_o (spec 4.5, 12): HUNT, BREAK_WAIT or LINE_WAIT, but not an
+        8x HUNT cycle with a start straight to DATA (``firm_cycles``: a
+        deferred start's re-qualification tick, a long start to DATA)."""
+        return self.engine.idle_at(cycle)
 
 
 def inflight_cycles(frames, register, dropped=()):
@@ -1319,12 +1457,12 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # (spec 4.6): lprev (sync one cycle earlier), lacc (the phase in the
     # run's first cycle), lticks (ticks since, saturating at 3); the long
     # start (spec 4.3): lseen (long_seen), lstart (long_start), gearly
-    # (gap_early).
+    # (gap_early); defer, the 8x deferred start (spec 4.3, HUNT).
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
                 hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), nhist=(1, 1), tick_q=0,
-                age=7, enew=0, nage=7, nwait=0, nnew=0,
+                age=15, enew=0, nage=15, nwait=0, nnew=0,
                 einf=0, eats=0, srec=0, sgap=0, spast=0, shift=0,
-                lprev=1, lacc=0, lticks=0, lseen=0, lstart=0, gearly=0,
+                lprev=1, lacc=0, lticks=0, lseen=0, lstart=0, gearly=0, defer=0,
                 fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
@@ -1340,6 +1478,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # arm long_start, the long starts (cycle, base, state entered) and the
     # cycles that refuse one.
     long_trace, phase_seen, long_arms, long_starts, long_refused = [], [], [], [], []
+    # The 8x deferred starts (as _RxEngine.defers) and the HUNT cycles with
+    # a start straight to DATA (idle_o 0).
+    defers, firm_cycles = [], []
     active = ChCfg()
     last_adopt = -1
     frames, adopts, frame, dropped, edge_loads = [], [], None, [], []
@@ -1432,12 +1573,35 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             run_k = min(regs["lticks"] + tick, 3)
             low_long = int(run_k == 3 or (run_k == 2 and regs["acc"] >= regs["lacc"]))
         long_trace.append(low_long)
+        # The edge the samples follow (base) and the one they stay at most two
+        # ticks after (bound), by the start edge's place against S (8x): for
+        # the estimate the ages capped at 7 (follow, limit), for the long
+        # start as they are (lfollow, llimit).
+        def follow_of(age, nage):
+            if regs["einf"] and regs["sgap"]:
+                return nage, nage
+            if regs["einf"] or regs["eats"]:
+                return max(nage, age - 2), age
+            return age, age
+        follow, limit = follow_of(min(regs["age"], 7), min(regs["nage"], 7))
+        lfollow, llimit = follow_of(regs["age"], regs["nage"])
+        # A start straight to DATA in HUNT (8x): a deferred start on its
+        # re-qualification tick, or a long start past its re-qualification
+        # with that tick's sample low; no idle point.
+        requal_tick = bool(tick) and regs["tcnt"] == half - 1
+        firm = oversample == 8 and state == HUNT and bool(cfg.enable) and (
+            (regs["defer"] and requal_tick)
+            or (not regs["defer"] and line and regs["lstart"] and 6 <= lfollow <= 7
+                and not (lfollow == 6 and regs["hist"][0])))
+        if firm:
+            firm_cycles.append(cycle)
         # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
         # at an idle point, or one whose clamped settings equal the active ones.
         pend_index = max([i for i, (c, _) in enumerate(pending) if c <= cycle], default=-1)
         flag = pend_index >= 0 and pending[pend_index][0] > last_adopt
         candidate = clamp_ch_cfg(pending[pend_index][1], acc_w) if flag else None
-        adopt_now = flag and (state in (HUNT, BREAK_WAIT, LINE_WAIT) or candidate == active)
+        idle_now = state in (HUNT, BREAK_WAIT, LINE_WAIT) and not firm
+        adopt_now = flag and (idle_now or candidate == active)
         adopt_change = adopt_now and candidate != active
         clear = cycle in clears
         # Outputs of a stale frame are gated in the clear cycle itself too.
@@ -1501,7 +1665,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             return complete(stop_sample)
 
         stop_due = regs["sdue"]
-        started = False
+        # started: a frame leaves HUNT in this cycle; placed: a start is
+        # placed in it (its start cycle, or the adoption cycle deferring it)
+        started = placed = False
         if late_false_start:
             # the start's newest run ended on its tick: a false start here
             nxt.update(state=HUNT, idle=0)
@@ -1518,50 +1684,92 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             else:
                 nxt.update(state=second(stop_sample), tcnt=0)
         elif state == HUNT:
-            nxt["tcnt"] = 0
             if tick and line:
                 nxt["idle"] = min(regs["idle"] + 1, IDLE_TICKS_MAX)
-            # the edge the samples follow (base) and the one they stay at
-            # most two ticks after (bound), by the start edge's place
-            # against S (8x)
-            age, nage = regs["age"], regs["nage"]
-            if regs["einf"] and regs["sgap"]:
-                follow, limit = nage, nage
-            elif regs["einf"] or regs["eats"]:
-                follow, limit = max(nage, age - 2), age
-            else:
-                follow, limit = age, age
             kind = None
-            if not cfg.enable and not line:
-                nxt["state"] = LINE_WAIT
-            elif cfg.enable and not line and not adopt_change:
-                kind = "flip"
-            elif oversample == 8 and cfg.enable and regs["lstart"] and not adopt_change:
-                # on a high filtered line: a long start, placed for the
-                # followed edge; at follow 6 only with the arming tick's
-                # sample (that of tick Y + 6) low; at 7 that sample lies in
-                # the long run
-                if follow != 6 or not regs["hist"][0]:
-                    kind = "long"
+            if regs["defer"]:
+                # 8x deferred start: a tick counts as in START, the
+                # re-qualification tick is taken here, any other cycle
+                # without a change starts the frame to START
+                nxt["tcnt"] = regs["tcnt"]
+                counted = 0 if regs["tcnt"] == oversample - 1 else regs["tcnt"] + 1
+                if not cfg.enable:
+                    nxt.update(defer=0, tcnt=0)
+                    defers[-1].update(end=cycle, how="disabled")
+                    frame = None
+                    if not line:
+                        nxt["state"] = LINE_WAIT
+                elif requal_tick and not newest and bv:
+                    nxt.update(defer=0, tcnt=0, idle=0)
+                    false_starts.append(cycle)
+                    defers[-1].update(end=cycle, how="false_start")
+                    frame = None
+                elif requal_tick:
+                    nxt.update(state=DATA, tcnt=0, bit=0)
+                    if newest:
+                        nxt["fix"] = ("start",)
+                elif adopt_change:
+                    if tick:
+                        nxt["tcnt"] = counted
+                        defers[-1]["held_ticks"] += 1
                 else:
-                    long_refused.append(cycle)
+                    nxt["state"] = START
+                    if tick:
+                        nxt["tcnt"] = counted
+                        defers[-1]["start_tick"] = True
+                if nxt["state"] in (START, DATA):
+                    started = True
+                    nxt.update(defer=0, idle=0, data=0)
+                    defers[-1].update(end=cycle, how=STATE_NAMES[nxt["state"]])
+                    frame.start_cycle, frame.cfg = cycle, cfg
+            else:
+                nxt["tcnt"] = 0
+                if not cfg.enable and not line:
+                    nxt["state"] = LINE_WAIT
+                elif cfg.enable and not line and (oversample == 8 or not adopt_change):
+                    kind = "flip"
+                elif oversample == 8 and cfg.enable and regs["lstart"]:
+                    # on a high filtered line: a long start, placed for the
+                    # followed edge (the ages as they are), which lies at
+                    # most seven ticks back; at 6 only with the arming tick's
+                    # sample (that of tick Y + 6) low; at 7 that sample lies
+                    # in the long run
+                    if lfollow > 7:
+                        pass
+                    elif lfollow != 6 or not regs["hist"][0]:
+                        kind = "long"
+                    else:
+                        long_refused.append(cycle)
             if kind is not None:
-                started = True
-                frame = RxFrame(start_cycle=cycle, ts=regs["edge"], edge_cycle=regs["ecyc"],
-                                cfg=cfg)
+                # at 8x an adoption that changes the settings defers the
+                # start: placed here, started later
+                deferred = adopt_change
+                placed = True
+                frame = RxFrame(start_cycle=-1 if deferred else cycle, place_cycle=cycle,
+                                ts=regs["edge"], edge_cycle=regs["ecyc"], cfg=cfg)
                 gap_now = int(cfg.idle_gap != 0 and regs["idle"] >= cfg.idle_gap * oversample)
                 # at 8x a start more than two ticks after its edge's first
                 # tick takes the condition where a clean flip would come
                 frame.gap = regs["gearly"] if oversample == 8 and regs["age"] > 2 else gap_now
-                nxt.update(idle=0, data=0, state=START, fstale=int(regs["estale"] or clear))
+                nxt.update(fstale=int(regs["estale"] or clear))
+                if deferred:
+                    nxt["defer"] = 1
+                    defers.append(dict(place=cycle, end=-1, how=None, held_ticks=0,
+                                       start_tick=False))
+                else:
+                    started = True
+                    nxt.update(idle=0, data=0, state=START)
                 if oversample == 8:
                     # a start on the flip: at most four ticks before it unless
                     # that passes the bound by more than two; a long start:
                     # for the followed edge itself
+                    if kind == "long":
+                        follow, limit = lfollow, llimit
                     placed_age = follow if kind == "long" else min(follow, max(4, limit - 2))
                     lead = placed_age - 2
                     if kind == "long" and placed_age >= 6:
                         # tick Y + 6 has passed: DATA, its ticks since counted
+                        assert not deferred, f"8x long start to DATA deferred in {cycle}"
                         nxt.update(state=DATA, tcnt=placed_age - 6, bit=0)
                     else:
                         assert LEAD_MIN <= lead <= LEAD_MAX, f"8x lead {lead} in cycle {cycle}"
@@ -1569,7 +1777,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                         nxt["tcnt"] = oversample + lead if lead < 0 else lead
                     starts.append((cycle, lead))
                     if kind == "long":
-                        long_starts.append((cycle, follow, nxt["state"]))
+                        long_starts.append((cycle, follow,
+                                            DATA if placed_age >= 6 else START))
                     # the ticks the samples lie after the bound edge (limit);
                     # the frame's S is not yet come
                     nxt["shift"], nxt["spast"] = limit - placed_age, 0
@@ -1689,24 +1898,18 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["lprev"] = regs["sync"]
             # gap_early (spec 4.3, "Idle gap") in every cycle after a tick
             # that made age 2, whatever the state. The long start's flops
-            # (spec 4.3): long_start armed on a tick in HUNT with enable
-            # after a long run (long now, or long_seen), with edge_lock set,
-            # the age below 7 or reset by this tick, in a cycle that starts
-            # nothing, and clear after every other tick; off ticks kept only
-            # through an adoption cycle in HUNT with enable; long_seen from
-            # long off ticks.
+            # (spec 4.3): long_start 1 in the cycle after a tick in HUNT
+            # with enable and no defer after a long run (long now, or
+            # long_seen), with edge_lock set, in a cycle that starts and
+            # places nothing, else 0; long_seen from long off ticks.
             if regs["tick_q"] and regs["age"] == 2:
                 nxt["gearly"] = int(cfg.idle_gap != 0
                                     and regs["idle"] >= cfg.idle_gap * oversample)
-            if tick:
-                nxt["lstart"] = int(state == HUNT and bool(cfg.enable) and not started
-                                    and bool(low_long or regs["lseen"]) and bool(regs["lock"])
-                                    and (regs["age"] != 7 or raw_edge))
-                if nxt["lstart"]:
-                    long_arms.append(cycle)
-            else:
-                nxt["lstart"] = int(bool(regs["lstart"]) and state == HUNT
-                                    and bool(cfg.enable) and adopt_change)
+            nxt["lstart"] = int(bool(tick) and state == HUNT and bool(cfg.enable)
+                                and not regs["defer"] and not started and not placed
+                                and bool(low_long or regs["lseen"]) and bool(regs["lock"]))
+            if nxt["lstart"]:
+                long_arms.append(cycle)
             nxt["lseen"] = int(not tick and bool(regs["lseen"] or low_long))
         total = regs["acc"] + cfg.baud_inc
         nxt["acc"] = total % (1 << acc_w)
@@ -1734,8 +1937,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             nxt["pre"] = (regs["sync_prev"], regs["pre"][0])
             if oversample == 8:
                 hist = regs["hist"]
-                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 7)
-                nxt["nage"] = 0 if raw_edge or takes_next else min(regs["nage"] + 1, 7)
+                nxt["age"] = 0 if raw_edge else min(regs["age"] + 1, 15)
+                nxt["nage"] = 0 if raw_edge or takes_next else min(regs["nage"] + 1, 15)
                 nxt["srec"] = int(at_s)
                 if at_s:
                     nxt["sgap"] = regs["sync"]
@@ -1809,7 +2012,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "nhist", "tick_q",
                     "age", "enew",
                     "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "spast", "shift",
-                    "lprev", "lacc", "lticks", "lseen", "lstart", "gearly",
+                    "lprev", "lacc", "lticks", "lseen", "lstart", "gearly", "defer",
                     "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
@@ -1832,11 +2035,12 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      unlocked_loads=unlocked_loads,
                      long=long_trace, phase=phase_seen, long_arms=long_arms,
                      long_starts=long_starts, long_refused=long_refused,
+                     defers=defers, firm_cycles=firm_cycles,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
 
-FIELDS_CMP = ("start_cycle", "data_done_cycle", "stop_tick_cycle", "strobe_cycle",
+FIELDS_CMP = ("start_cycle", "place_cycle", "data_done_cycle", "stop_tick_cycle", "strobe_cycle",
               "done_cycle", "ts", "edge_cycle", "line_done_cycle", "data", "parity_err",
               "framing_err", "stop1_err", "brk", "gap", "good", "trigger", "hit", "capt")
 
@@ -1884,7 +2088,7 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
         trial, "set cycles (completions on a low line) differ", model.set_cycles,
         trace["set_cycles"])
     assert model.stop_high_line_low is model.set_cycles is model.stop_sets
-    for label in ("long_arms", "long_starts", "long_refused"):
+    for label in ("long_arms", "long_starts", "long_refused", "defers", "firm_cycles"):
         assert getattr(model, label) == trace[label], (
             trial, f"{label} differ", getattr(model, label), trace[label])
     # the filtered line the receiver saw, in every cycle
@@ -2329,16 +2533,16 @@ def _disabled_edge_check(count=120):
             cover[f"high_{high}_os{oversample}"] += 1
             cover["armed_kept"] += armed
             cover[f"low_at_enable_os{oversample}"] += low_at_enable
-            if oversample == 8 and frame.start_cycle in long_of:
+            if oversample == 8 and frame.place_cycle in long_of:
                 # A long start (spec 4.3): the run from the start edge is long
                 # on its second tick sample where the generator's phase began
                 # at 0 with the enable (spec 4.6), a tick before the flip; it
                 # places the samples for the edge's own first tick too.
-                placed = placements[frame.start_cycle]["placed"] - bisect_right(ticks, start - 1)
+                placed = placements[frame.place_cycle]["placed"] - bisect_right(ticks, start - 1)
                 assert placed == 0, (trial, kind, start, "long start placed", placed)
-                cover[f"long_start_base_{long_of[frame.start_cycle]}"] += 1
+                cover[f"long_start_base_{long_of[frame.place_cycle]}"] += 1
             elif oversample == 8:
-                lead = lead_of[frame.start_cycle]
+                lead = lead_of[frame.place_cycle]
                 assert lead == min(0, high - low), (trial, kind, start, high, low, lead)
                 cover[f"lead_{lead}".replace("-", "minus")] += 1
         cover["disabled_loads_let_in"] += sum(1 for _, enable in unlocked.items() if not enable)
@@ -2375,7 +2579,10 @@ def _start_placements(trace):
     by the row, the samples placed for max(Y, min(E - 4, Z + 2)), or for Y
     itself at a long start (trace "long_starts", spec 4.3 "Long start": the
     start to START for Y up to five ticks before E, else to DATA); A and B
-    at most seven ticks before E, as far as the 3-bit ages reach. The S
+    at most seven ticks before E, the ages capped at 7, at a long start at
+    most fifteen, as far as the 4-bit ages reach (and Y then at most seven).
+    H is the cycle that places the start: its HUNT->START cycle, or the
+    adoption cycle that deferred it (trace "starts"). The S
     ticks so found must be the trace's "stop_ref_ticks". Returns {H:
     dict(row, E, A, B, Y, Z, placed, est, shift, long)}."""
     from bisect import bisect_left
@@ -2425,22 +2632,29 @@ def _start_placements(trace):
                         recent[-1] + 1 <= last and sync[ticks[recent[-1] + 1]]))
                     row = "before_s_high" if gap else "near_s"
         else:
-            first_a = first_b = last - AGE_MAX
-        first_a = max(first_a, last - AGE_MAX)
-        first_b = max(first_b, last - AGE_MAX)
-        if row == "before_s_high":
-            follow, bound = first_b, first_b
-        elif row == "near_s":
-            follow, bound = min(first_b, first_a + LATE_MAX), first_a
-        else:
-            follow, bound = first_a, first_a
+            first_a = first_b = last - AGE_SAT
+
+        def edges(reach):
+            """(A, B, Y, Z) with A and B at most ``reach`` ticks before E."""
+            a, b = max(first_a, last - reach), max(first_b, last - reach)
+            if row == "before_s_high":
+                return a, b, b, b
+            if row == "near_s":
+                return a, b, min(b, a + LATE_MAX), a
+            return a, b, a, a
+
+        # the estimate reads the ages capped at 7, the long start as the
+        # 4-bit ages hold them (to 15), its edge Y at most seven ticks back
+        edge_a, edge_b, follow, bound = edges(AGE_MAX)
         placed = max(follow, min(last - FLIP_AGE_MAX, bound + LATE_MAX))
         if start in long_state:
+            edge_a, edge_b, follow, bound = edges(AGE_SAT)
             placed = follow
+            assert last - placed <= LONG_BASE_MAX, ("a long start beyond seven ticks", start)
             assert long_state[start] == (START if last - placed < REQUAL_AGE else DATA), (
                 "a long start into the wrong state", start, long_state[start])
         assert 0 <= placed - bound <= LATE_MAX, ("placed more than two ticks after Z", start)
-        out[start] = dict(row=row, E=last, A=first_a, B=first_b, Y=follow, Z=bound,
+        out[start] = dict(row=row, E=last, A=edge_a, B=edge_b, Y=follow, Z=bound,
                           placed=placed, est=last - placed, shift=placed - bound,
                           long=start in long_state)
         if number in sample_stop_of:
@@ -2617,7 +2831,7 @@ def _start_estimate_check(count=120):
                 report(index, "not as sent")
                 continue
             frame, = got
-            offset = placements[frame.start_cycle]["placed"] - first_low
+            offset = placements[frame.place_cycle]["placed"] - first_low
             allowed = START_PULSE_ON_FIRST_SAMPLES_OFFSETS if (shape, k) == (
                 "rejected_high", 0) else START_BIT_OFFSETS[shape]
             if offset not in allowed:
@@ -3290,11 +3504,11 @@ def _lock_stream_check():
     assert model.starts == _lead_oracle(trace), ("lock stream", model.starts)
     placements = _start_placements(trace)
     for frame, (first_low, _) in zip(frames, LOCK_STREAM_FRAMES):
-        place = placements[frame.start_cycle]
+        place = placements[frame.place_cycle]
         assert place["placed"] == bisect_right(ticks, first_low), ("lock stream", frame, place)
         lead = place["est"] - FILTER_DELAY
         assert frame.stop_tick_cycle == ticks[_sample_tick_index(
-            ticks, frame.start_cycle, lead, 9)], ("lock stream", frame)
+            ticks, frame.place_cycle, lead, 9)], ("lock stream", frame)
     assert frames[1].stop_tick_cycle == LOCK_STREAM_STOP_TICKS[-1]
     return [(f.data, f.parity_err, f.framing_err, f.brk, f.ts) for f in frames]
 
@@ -3368,17 +3582,17 @@ def _back_to_back_check(count_fast=100):
                 if not own_edge:
                     cover[f"edge_from_pulse_os{oversample}_{rate}"] += 1
                 if oversample == 8:
-                    place = placements[frame.start_cycle]
+                    place = placements[frame.place_cycle]
                     assert place["placed"] == item["first_low"], (label, item, frame, place)
                     lead = place["est"] - FILTER_DELAY
-                    stop_tick = ticks[_sample_tick_index(ticks, frame.start_cycle, lead, stop1)]
+                    stop_tick = ticks[_sample_tick_index(ticks, frame.place_cycle, lead, stop1)]
                     assert frame.stop_tick_cycle == stop_tick, (label, item, frame)
                     assert frame.strobe_cycle == stop_tick + 1, (label, item, frame)
                     done = stop_tick if frame.brk else ticks[_sample_tick_index(
-                        ticks, frame.start_cycle, lead, last_stop)]
+                        ticks, frame.place_cycle, lead, last_stop)]
                     assert frame.done_cycle == done + 1, (label, item, frame)
                     if behind:
-                        lead = lead_of[frame.start_cycle]
+                        lead = lead_of[frame.place_cycle]
                         cover[f"behind_lead_{lead}".replace("-", "minus")] += 1
                         if item["pulse"] is not None:
                             where = "stop" if item["pulse"][0] >= stop1 else "data"
@@ -3453,9 +3667,10 @@ def _next_edge_offsets(period):
 
 def _sample_tick_index(ticks, start_cycle, lead, position):
     """Index in ``ticks`` of the 8x sample tick of bit ``position`` (0 the
-    start bit) of a frame started in HUNT->START cycle ``start_cycle`` with
-    ``lead``, by spec 4.3's sampling table: tick 4 + 8 * position - lead,
-    tick 1 the first tick after that cycle."""
+    start bit) of a frame placed in cycle ``start_cycle`` (its HUNT->START
+    cycle, or the adoption cycle that deferred it) with ``lead``, by spec
+    4.3's sampling table: tick 4 + 8 * position - lead, tick 1 the first
+    tick after that cycle."""
     return bisect_right(ticks, start_cycle) + 3 + 8 * position - lead
 
 
@@ -3792,10 +4007,10 @@ def _next_edge_stream_check(stream, label, cover):
         first = item["first_low"]
         edge_cycle = max(c for c in loads if c <= item["start_edge"])
         assert frame.edge_cycle == edge_cycle and frame.ts == ts_of(edge_cycle), where
-        place = placements[frame.start_cycle]
+        place = placements[frame.place_cycle]
         lead = place["est"] - FILTER_DELAY
         assert frame.stop_tick_cycle == ticks[_sample_tick_index(
-            ticks, frame.start_cycle, lead, stop1)], where
+            ticks, frame.place_cycle, lead, stop1)], where
         offset = place["placed"] - first
         name = f"{offset}".replace("-", "minus")
         # cp_rx_next_edge: samples that follow the next edge (base below
@@ -4153,16 +4368,23 @@ def _receiver_alone_check(label, model, pend, trace, end, ts_of):
     line the receiver saw; UartRxModel with the channel's ticks, sync and
     adopted configuration, with line_i from its own filter and sets
     (line_transitions None) and with that line given, gives the same
-    frames, starts, set cycles and line."""
+    frames, starts, set cycles, line, deferred starts and idle_o (adopt_i
+    the channel's adoptions that change the settings, cfg_i the copy each
+    adoption loads from the next cycle on)."""
     from model.ot_types import ChCfg
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
     sync = normalize([(cycle, level) for cycle, level in enumerate(trace["sync"])])
     assert glitch_filter_run(ticks, sync, end, model.set_cycles) == model.line_transitions, (
         label, "glitch_filter_run with the sets differs from the channel's line")
-    (adopt, cfg), = pend
-    schedule = [(-1, ChCfg()), (adopt + 1, clamp_ch_cfg(cfg, model.acc_w))]
-    fields = ("start_cycle", "done_cycle", "strobe_cycle", "ts", "data", "parity_err",
-              "framing_err", "brk", "gap")
+    pend = sorted(pend, key=lambda item: item[0])
+    schedule, adopts = [(-1, ChCfg())], []
+    for cycle, changed in zip(model.adopt_cycles, model.adopt_changed):
+        copy_now = [cfg for at, cfg in pend if at <= cycle][-1]
+        schedule.append((cycle + 1, clamp_ch_cfg(copy_now, model.acc_w)))
+        if changed:
+            adopts.append(cycle)
+    fields = ("start_cycle", "place_cycle", "done_cycle", "strobe_cycle", "ts", "data",
+              "parity_err", "framing_err", "brk", "gap")
     want = [tuple(getattr(f, name) for name in fields) for f in model.engine.frames]
     # low_long_i: the low-run measure on the channel's sync, ticks and phase
     # (spec 4.6), which must be the per-clock reference's in every cycle
@@ -4174,7 +4396,7 @@ def _receiver_alone_check(label, model, pend, trace, end, ts_of):
                          (model.line_transitions, dict(low_long=low_long))):
         alone = UartRxModel(8)
         frames = alone.run(ticks, line, sync, schedule, end, ts_of=ts_of,
-                           adopt_cycles=[adopt], **inputs)
+                           adopt_cycles=adopts, **inputs)
         got = [tuple(getattr(f, name) for name in fields) for f in frames]
         assert got == want, (label, "receiver alone", line is None, got, want)
         assert alone.set_cycles == model.set_cycles and alone.starts == model.starts, (
@@ -4182,6 +4404,11 @@ def _receiver_alone_check(label, model, pend, trace, end, ts_of):
         assert alone.line_transitions == model.line_transitions, (label, "receiver alone line")
         assert (alone.long_arms, alone.long_starts) == (model.long_arms, model.long_starts), (
             label, "receiver alone long starts", alone.long_starts, model.long_starts)
+        assert (alone.defers, alone.firm_cycles) == (model.defers, model.firm_cycles), (
+            label, "receiver alone deferred starts", alone.defers, model.defers,
+            alone.firm_cycles, model.firm_cycles)
+        assert alone.engine.state_changes == model.engine.state_changes, (
+            label, "receiver alone states")
 
 
 def _stop_set_specs(rng, rate):
@@ -4245,7 +4472,7 @@ def _stop_set_check():
                     first, behind = frames[pair], frames[pair + 1]
                     item = stream.plan[pair + 1]
                     name = f"s{item['samples']}_i{item['index']}"
-                    place = placements[behind.start_cycle]
+                    place = placements[behind.place_cycle]
                     offset = place["placed"] - item["first"]
                     if first.done_cycle in sets:
                         cover[f"set_{name}_{rate}"] += 1
@@ -4344,7 +4571,7 @@ def _start_pulse_check():
                 cover[f"kept_by_after_{rate}"] += 1
             if placements is not None:
                 for item, frame in zip(stream.plan, frames):
-                    offset = placements[frame.start_cycle]["placed"] - item["first"]
+                    offset = placements[frame.place_cycle]["placed"] - item["first"]
                     assert frame.edge_cycle == item["start_edge"] and offset in \
                         START_PULSE_OFFSETS, (label, item, frame, offset)
                     cover[f"placed_{offset}"] += 1
@@ -4510,7 +4737,7 @@ def _stop_ref_bound_example_check():
             frames = model.run(transitions, end, lambda c: c)
         records = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in frames]
         shift_of, lead_of = dict(model.shifts), dict(model.starts)
-        starts = [(f.start_cycle, lead_of[f.start_cycle], shift_of[f.start_cycle])
+        starts = [(f.place_cycle, lead_of[f.place_cycle], shift_of[f.place_cycle])
                   for f in frames[index:index + 2]]
         long_of = {cycle: base for cycle, base, _ in model.long_starts}
         assert long_of.get(starts[0][0]) == FILTER_DELAY and starts[0][1:] == (0, 0) \
@@ -4519,11 +4746,11 @@ def _stop_ref_bound_example_check():
             assert records == want and not model.false_starts, (name, records)
             placements = _start_placements(trace)
             second_row = [number for number, frame in enumerate(frames)
-                          if placements[frame.start_cycle]["row"] == "near_s"
-                          and placements[frame.start_cycle]["Y"]
-                          - placements[frame.start_cycle]["A"] == LATE_MAX]
+                          if placements[frame.place_cycle]["row"] == "near_s"
+                          and placements[frame.place_cycle]["Y"]
+                          - placements[frame.place_cycle]["A"] == LATE_MAX]
             assert second_row and all(
-                shift_of[frames[number].start_cycle] == LATE_MAX for number in second_row) \
+                shift_of[frames[number].place_cycle] == LATE_MAX for number in second_row) \
                 and second_row[0] + 1 < len(frames), (name, second_row, model.shifts)
         else:
             assert records == want and not model.false_starts, (name, rule, records)
@@ -4568,7 +4795,7 @@ def _stop_ref_check(defer=False):
             _receiver_alone_check(label, model, pend, trace, end, ts_of)
             assert model.starts == _lead_oracle(trace), (label, model.starts)
             placements = _start_placements(trace)
-            by_start = {f.start_cycle: f for f in frames}
+            by_start = {f.place_cycle: f for f in frames}
             cover["frames"] += len(stream.plan)
             cover["streams"] += 1
             for index, (cycle, shift) in enumerate(model.shifts):
@@ -4585,7 +4812,7 @@ def _stop_ref_check(defer=False):
                     for item, gap in zip(stream.plan, gaps)]
             if got == want and not model.false_starts:
                 for item, frame in zip(stream.plan, frames):
-                    offset = placements[frame.start_cycle]["placed"] - item["first"]
+                    offset = placements[frame.place_cycle]["placed"] - item["first"]
                     cover[f"placed_{offset}"] += 1
                 continue
             wrong = next(k for k in range(len(want)) if k >= len(got) or got[k] != want[k])
@@ -4633,7 +4860,7 @@ def _stop_ref_failure(label, stream, transitions, frames, placements, wrong, mod
         text = (f"  frame {number} sent {item['want'][0]:#04x}, start edge {item['start_edge']}, "
                 f"first tick {ticks[item['first']]}, high pulse {item['pulse']} (first "
                 f"cycle, first cycle after)")
-        by_start = {f.start_cycle: f for f in frames}
+        by_start = {f.place_cycle: f for f in frames}
         window = [cycle for cycle, _ in model.starts if edges[number] <= cycle < edges[number + 1]]
         if not window:
             text += "; no start"
@@ -4702,7 +4929,7 @@ def _frame_trace(trace, placements, start_edge, sent, frames, end_edge=NEVER):
     DATA, PARITY, STOP1, STOP2, BREAK_WAIT, LINE_WAIT) in that cycle."""
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
     first = bisect_right(ticks, start_edge - 1)
-    by_start = {f.start_cycle: f for f in frames}
+    by_start = {f.place_cycle: f for f in frames}
     text = [f"start edge (sync) {start_edge}, its first tick {ticks[first]}; sent {sent}"]
     starts = [start for start, _ in trace["starts"] if start_edge <= start < end_edge]
     for start in starts:
@@ -5077,7 +5304,7 @@ def _start_bit_sweep_check():
                       for f in got]
             if fields == [(item["data"], 0, 0, 0, item["start_edge"], gap)] \
                     and not false_starts:
-                place = placements[got[0].start_cycle]
+                place = placements[got[0].place_cycle]
                 offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
                 cover[f"placed_{offset}".replace("-", "minus")] += 1
                 if place["long"]:
@@ -5165,7 +5392,7 @@ def _idle_three_high_check():
         _receiver_alone_check(label, model, pend, trace, end, lambda c: c)
         assert model.starts == _lead_oracle(trace), (label, model.starts)
         placements = _start_placements(trace)
-        offsets = [placements[f.start_cycle]["placed"] - bisect_right(ticks, start_edge - 1)
+        offsets = [placements[f.place_cycle]["placed"] - bisect_right(ticks, start_edge - 1)
                    for f in frames]
         out[rate] = dict(records=[(f.data, f.framing_err, f.parity_err, f.edge_cycle)
                                   for f in frames], placed=offsets)
@@ -5306,8 +5533,9 @@ def _seven_sample_check():
     filter never passes its start bit), placed for its own start edge: base
     2 to START where the low run before the pulse is long, base 7 to DATA
     where only the run after it is. Frames otherwise are findings with
-    their cycles (_frame_trace). Then the long start held over an adoption
-    cycle (_long_adopt_check). Returns the counts: frames by rate, pass,
+    their cycles (_frame_trace). Then the long start deferred by an
+    adoption cycle, or not adopted in at all (_long_adopt_check). Returns
+    the counts: frames by rate, pass,
     data bit 0 and how each started (the flip, or a long start by base)."""
     import random
     rng = random.Random("rx-model-self-check-seven-sample")
@@ -5336,7 +5564,7 @@ def _seven_sample_check():
                     cover[f"clean_{item['which']}"] += 1
                     continue
                 if as_sent:
-                    place = placements[got[0].start_cycle]
+                    place = placements[got[0].place_cycle]
                     offset = place["placed"] - bisect_right(stream.ticks,
                                                             item["start_edge"] - 1)
                     kind = f"long_base_{place['est']}" if place["long"] else "flip"
@@ -5384,23 +5612,26 @@ def _seven_sample_check():
 
 
 def _long_adopt_check(firsts):
-    """Spec 4.3, "Long start": an adoption cycle leaves long_start set. The
-    first case with data bit 0 high of 8.02 clocks a tick (base 2, to
-    START) and of SEVEN_SAMPLE_BASE_7_RATES (base 7, to DATA) (``firsts``:
-    (rate, pass, data bit 0, base) -> [(stream, frame index, long start
-    cycle)]) rerun with a second pending copy, one that changes the
-    settings (trig_parity_en) and so holds the receiver, whose adoption
-    falls on that long start's cycle: the long start comes in the next
-    cycle, the frame as before (data, flags, timestamp), its samples on the
-    same ticks, or one tick later where that next cycle has a tick (a tick
-    in a start cycle is not counted); both implementations agreeing. Where
-    no tick follows that cycle, also with the channel adopting enable 0 in
-    it and its settings back two cycles later: the cycle with enable 0
-    clears long_start, so that long start never comes and its frame is
-    lost (no record stamped with its start edge; the filter never passes
-    that start bit), the frames and long starts before it as before.
-    Returns the counts of the adoption cycles that held a long start and
-    of the disabled cycles that cleared one."""
+    """Spec 4.3, "Long start" and "Deferred start", 2.3: the first case
+    with data bit 0 high of 8.02 clocks a tick (base 2, to START) and of
+    SEVEN_SAMPLE_BASE_7_RATES (base 7, to DATA) (``firsts``: (rate, pass,
+    data bit 0, base) -> [(stream, frame index, long start cycle)]) rerun
+    with one or two further pending copies, each changing the settings
+    (trig_parity_en), from the long start's cycle on. At base 2 the first
+    adoption comes in that cycle and defers the long start: placed there
+    (the same long start, timestamp, gap flag and samples, whatever ticks
+    the adoption cycles hold), the frame starting in the first cycle after
+    the adoptions, or straight to DATA on its re-qualification tick if
+    that comes first. At base 7 the long start's cycle is no idle point:
+    no adoption there, the frame as before, the copy adopted later. Both
+    implementations agree. Where no tick follows the long start's cycle,
+    also with the channel adopting enable 0 in it and its settings back two
+    cycles later: the deferred start is dropped in the disabled cycle, its
+    frame lost (no record stamped with its start edge; the filter never
+    passes that start bit), the frames and long starts before it as
+    before. Returns the counts of the deferred long starts (by base and
+    adoptions), the long starts to DATA no adoption held, and the disabled
+    cycles that dropped one."""
     cover = Counter()
     groups = ([("p8.02", which, 1, FILTER_DELAY) for which in ("gap", "behind")],
               [(rate, which, 1, 7) for rate in SEVEN_SAMPLE_BASE_7_RATES
@@ -5409,66 +5640,305 @@ def _long_adopt_check(firsts):
         cases = [(key, case) for key in keys for case in firsts.get(key, ())]
         assert cases, ("long start over an adoption: no case", keys)
         key, (stream, index, hold) = cases[0]
-        label = f"long start over an adoption {key[0]} {key[1]} base {key[3]}"
         pend, transitions, end = stream.stimulus()
         ts_of = lambda c: 11 + 3 * c  # noqa: E731  distinct value per cycle
+        label = f"long start over an adoption {key[0]} {key[1]} base {key[3]}"
         model, _, frames = _model_run(label, pend, transitions, end, ts_of)
-        other = copy.deepcopy(pend[0][1])
-        other.trig_parity_en ^= 1
-        pend_held = pend + [(hold, other)]
-        held = RxModel(8, 32)
-        for copy_item in pend_held:
-            held.set_cfg(*copy_item)
-        _, held_frames = _compare(label, held, pend_held, transitions, end, 8, ts_of)
-        assert hold in held.adopt_cycles and held.adopt_changed[held.adopt_cycles.index(hold)]
         ticks = stream.ticks
-        late = hold + 1 in set(ticks)
+        plain = [f for f in frames if f.place_cycle == hold][0]
 
-        def fields(frame, moved=False):
-            stop = frame.stop_tick_cycle
-            if moved:
-                stop = ticks[bisect_right(ticks, stop)]
-            return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.ts, stop)
-        want_frames = [fields(f, late and f.start_cycle == hold) for f in frames]
-        want = [(cycle + (cycle == hold), base, state) for cycle, base, state in model.long_starts]
-        got_frames = [fields(f) for f in held_frames]
-        if got_frames != want_frames or held.long_starts != want:
-            _finding("long start over an adoption", f"{label}: the adoption in cycle {hold} "
-                     f"moved more than its long start by a cycle: long starts "
-                     f"{held.long_starts} against {want}; frames (data, flags, ts, first stop "
-                     f"sample tick) {got_frames} against {want_frames}")
-        else:
-            cover[f"adoption_held_long_base_{key[3]}{'_tick_after' if late else ''}"] += 1
-        if late:
+        def fields(frame):
+            return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.ts,
+                    frame.gap, frame.place_cycle, frame.stop_tick_cycle, frame.done_cycle)
+        for count in (1, 2):
+            copies, other = [], copy.deepcopy(pend[0][1])
+            for number in range(count):
+                other = copy.deepcopy(other)
+                other.trig_parity_en ^= 1
+                copies.append((hold + number, other))
+            pend_held = pend + copies
+            case = f"{label}, {count} adoption{'s' if count > 1 else ''}"
+            held = RxModel(8, 32)
+            for copy_item in pend_held:
+                held.set_cfg(*copy_item)
+            _, held_frames = _compare(case, held, pend_held, transitions, end, 8, ts_of)
+            got = [fields(f) for f in held_frames]
+            want = [fields(f) for f in frames]
+            if key[3] >= REQUAL_AGE:
+                # no idle point: nothing adopted there, the frame as before
+                ok = got == want and hold not in held.adopt_cycles \
+                    and held.long_starts == model.long_starts \
+                    and hold in held.firm_cycles and not held.defers \
+                    and [f.start_cycle for f in held_frames] == [f.start_cycle for f in frames]
+                if ok:
+                    cover[f"long_to_data_not_adopted_{count}"] += 1
+                else:
+                    _finding("long start over an adoption", f"{case}: a long start to DATA "
+                             f"in cycle {hold}: adoptions {held.adopt_cycles}, deferred "
+                             f"{held.defers}, long starts {held.long_starts} against "
+                             f"{model.long_starts}; frames {got} against {want}")
+                continue
+            adopted = held.adopt_cycles[held.adopt_cycles.index(hold):][:count] \
+                if hold in held.adopt_cycles else []
+            requal = ticks[_sample_tick_index(ticks, hold, key[3] - FILTER_DELAY, 0)]
+            first_free = hold + count
+            start = min(first_free, requal)
+            moved = [f for f in held_frames if f.place_cycle == hold]
+            ok = (got == want and held.long_starts == model.long_starts
+                  and adopted == list(range(hold, hold + count)) and len(moved) == 1
+                  and moved[0].start_cycle == start
+                  and len(held.defers) == 1 and held.defers[0]["place"] == hold
+                  and held.defers[0]["how"] == ("DATA" if start == requal else "START"))
+            if ok:
+                ticks_held = sum(1 for t in ticks if hold < t < start)
+                cover[f"adoption_deferred_long_base_{key[3]}_{count}"] += 1
+                cover["deferred_long_held_ticks"] += ticks_held
+                cover["deferred_long_start_tick"] += held.defers[0]["start_tick"]
+            else:
+                _finding("long start over an adoption", f"{case}: the adoptions from cycle "
+                         f"{hold} ({adopted}) moved more than its start to cycle {start}: "
+                         f"long starts {held.long_starts} against {model.long_starts}; "
+                         f"deferred {held.defers}; frames (data, flags, ts, gap, place, first "
+                         f"stop sample tick, done) {got} against {want}, started in "
+                         f"{[f.start_cycle for f in moved]}")
+        if key[3] >= REQUAL_AGE or set(range(hold + 1, hold + 4)) & set(ticks):
             continue
-        # Not held over a cycle in HUNT with enable 0 (spec 4.3: off ticks
-        # long_start holds only through an adoption cycle in HUNT with
-        # enable): adopted disabled in the long start's cycle, enabled again
-        # two cycles later, no tick between; the first disabled cycle clears
-        # it.
+        # Dropped in a cycle without enable (spec 4.3, "Deferred start"):
+        # adopted disabled in the long start's cycle, which defers it,
+        # enabled again two cycles later, no tick between; the first
+        # disabled cycle clears defer.
         off = copy.deepcopy(pend[0][1])
         off.enable = 0
         pend_off = pend + [(hold, off), (hold + 2, copy.deepcopy(pend[0][1]))]
-        assert not set(range(hold + 1, hold + 4)) & set(ticks), (label, "a tick in the hold")
         held = RxModel(8, 32)
         for copy_item in pend_off:
             held.set_cfg(*copy_item)
         _, held_frames = _compare(label + ", enable 0 between", held, pend_off, transitions,
                                   end, 8, ts_of)
-        lost = [f for f in frames if f.start_cycle == hold][0]
-        want = [item for item in model.long_starts if item[0] < hold]
+        want = [item for item in model.long_starts if item[0] <= hold]
         got = [item for item in held.long_starts if item[0] <= hold + 3]
         want_frames = [fields(f) for f in frames if f.done_cycle < hold]
         got_frames = [fields(f) for f in held_frames if f.done_cycle < hold]
-        stamped = [fields(f) for f in held_frames if f.ts == lost.ts]
-        if got_frames != want_frames or got != want or stamped:
+        stamped = [fields(f) for f in held_frames if f.ts == plain.ts]
+        dropped_by = [item for item in held.defers if item["place"] == hold]
+        if got_frames != want_frames or got != want or stamped \
+                or [item["how"] for item in dropped_by] != ["disabled"]:
             _finding("long start over an adoption", f"{label}: disabled in cycles {hold + 1} "
                      f"and {hold + 2}: long starts up to cycle {hold + 3} {got} against "
                      f"{want}; frames before cycle {hold} {got_frames} against {want_frames}; "
-                     f"frames stamped with the lost frame's start edge {stamped}")
+                     f"frames stamped with the lost frame's start edge {stamped}; deferred "
+                     f"{held.defers}")
         else:
-            cover[f"enable_0_cleared_long_base_{key[3]}"] += 1
+            cover[f"enable_0_dropped_deferred_long_base_{key[3]}"] += 1
     return cover
+
+
+# The deferred start (spec 4.3 HUNT, "Deferred start"; 2.3): tick periods,
+# streams per period (each with its own order of the kinds), items per
+# stream (two 8N1 frames, then a low runt on the idle line that the filter
+# passes and the re-qualification refuses), the runt's tick samples, and
+# the idle gap between items in bits.
+DEFER_RATES = ("p2", "p3.3", "p8.02")
+DEFER_STREAMS = 2
+DEFER_ITEMS = 21
+DEFER_RUNT_SAMPLES = (4,)
+DEFER_GAP_BITS = 3
+# How long the adoptions from the cycle W of a start go on: k cycles (W to
+# W + k - 1), to the cycle before its re-qualification tick T (the start
+# then to START in T - 1... or on T itself when T - 1 is W), through T - 1
+# (the re-qualification taken in HUNT), through T - 1 with one more copy
+# pending from T (no idle point: not adopted there), and up to the first
+# tick after W + 1 (a tick counted in the start cycle).
+DEFER_KINDS = ("hold_1", "hold_2", "hold_3", "to_before_requal", "to_requal",
+               "over_requal", "tick_in_start")
+
+
+def _defer_stream(rng, rate):
+    """An 8N1 stream at ``rate`` (_StartBitSweepStream, ACC_W 32): DEFER_ITEMS
+    items, every third a low runt on the idle line over DEFER_RUNT_SAMPLES
+    tick samples (the filter passes it, the re-qualification reads high: a
+    false start), the others frames of random data, DEFER_GAP_BITS of idle
+    line between them. ``plan`` holds per item its start edge and data
+    (None for a runt)."""
+    inc = _rate_inc(rate)
+    period = (1 << 32) / inc
+    horizon = int(DEFER_ITEMS * (10 + DEFER_GAP_BITS + 2) * 8 * period) + 4000
+    stream = _StartBitSweepStream(rng.randint(0, 5), horizon, inc)
+    gap = round(DEFER_GAP_BITS * stream.bit)
+    edge = 3 * round(stream.bit) + stream.adopt + 8
+    for number in range(DEFER_ITEMS):
+        if number % 3 == 2:
+            first = bisect_right(stream.ticks, edge - 1)
+            samples = rng.choice(DEFER_RUNT_SAMPLES)
+            rise = stream.ticks[first + samples - 1] + 1
+            stream.levels += [(edge, 0), (rise, 1)]
+            stream.plan.append(dict(start_edge=edge, data=None, pulse=None, runt=samples))
+            edge = rise + gap
+        else:
+            edge = stream.put(edge, rng.getrandbits(8), None, which="frame") + gap
+    return stream
+
+
+def _defer_copies(cfg, cycles):
+    """Pending copies in ``cycles``, each changing the settings from the one
+    before (trig_parity_en, which moves no sample), starting from ``cfg``."""
+    out, other = [], cfg
+    for cycle in cycles:
+        other = copy.deepcopy(other)
+        other.trig_parity_en ^= 1
+        out.append((cycle, other))
+    return out
+
+
+def _defer_check():
+    """Spec 4.3 (HUNT, "Deferred start") and 2.3 at OVERSAMPLE 8: on the
+    streams of _defer_stream, every start of a plain run (a frame's, or a
+    runt's refused by its re-qualification) held by adoptions that change
+    the settings (_defer_copies) from its cycle W on, as DEFER_KINDS says,
+    a kind per start in turn. Both implementations agree (_compare, the
+    channel against its parts alone, every lead the placement table's for
+    its cycle W), and against the plain run: every frame the same (data,
+    flags, timestamp, gap flag, its samples and completion on the same
+    cycles), placed in W, the false starts on the same cycles; the frame
+    started in the first cycle without an adoption (to START) or on its
+    re-qualification tick T if that comes first (to DATA, or there the
+    false start), T no idle point (a copy pending there is not adopted
+    there), every adoption before it in its cycle. Then per rate one frame
+    deferred over an arm (ts_clear from W + 1: dropped as in the plain run
+    with that arm) and one whose channel adopts enable 0 in W + 1 (the
+    deferred start dropped there, no record with its start edge). Returns
+    the counts: starts by kind and how each ended, ticks counted in later
+    adoption cycles and in start cycles, the copies not adopted on T."""
+    import random
+    rng = random.Random("rx-model-self-check-defer")
+    cover = Counter()
+    fields = ("data", "parity_err", "framing_err", "brk", "ts", "edge_cycle", "gap",
+              "place_cycle", "data_done_cycle", "stop_tick_cycle", "strobe_cycle",
+              "done_cycle", "line_done_cycle")
+
+    def values(frame):
+        return tuple(getattr(frame, name) for name in fields)
+
+    ts_of = lambda c: 5 + 3 * c  # noqa: E731  distinct value per cycle
+    for rate in DEFER_RATES:
+        for number in range(DEFER_STREAMS):
+            stream = _defer_stream(rng, rate)
+            ticks = stream.ticks
+            pend, transitions, end = stream.stimulus()
+            label = f"deferred start {rate} stream {number}"
+            model, _, frames = _model_run(label + " plain", pend, transitions, end, ts_of)
+            assert len(model.false_starts) == DEFER_ITEMS // 3 and not model.defers, (
+                label, "plain run", model.false_starts, model.defers)
+            cfg = pend[0][1]
+            copies, plan = [], []
+            for index, (place, lead) in enumerate(model.starts):
+                kind = DEFER_KINDS[(index + number * 3) % len(DEFER_KINDS)]
+                requal = ticks[_sample_tick_index(ticks, place, lead, 0)]
+                count = {"hold_1": 1, "hold_2": 2, "hold_3": 3,
+                         "to_before_requal": max(requal - 1 - place, 1),
+                         "to_requal": requal - place, "over_requal": requal - place}.get(kind)
+                if kind == "tick_in_start":
+                    count = next(t for t in ticks if t > place + 1) - place
+                cycles = list(range(place, place + count))
+                if kind == "over_requal":
+                    cycles.append(requal)
+                copies += _defer_copies(copies[-1][1] if copies else cfg, cycles)
+                plan.append((place, kind, count, requal))
+            pend_held = pend + copies
+            held = RxModel(8, 32)
+            for item in pend_held:
+                held.set_cfg(*item)
+            trace, held_frames = _compare(label, held, pend_held, transitions, end, 8, ts_of)
+            _receiver_alone_check(label, held, pend_held, trace, end, ts_of)
+            assert held.starts == _lead_oracle(trace) == model.starts, (label, held.starts)
+            wrong = []
+            if [values(f) for f in held_frames] != [values(f) for f in frames]:
+                wrong.append(f"frames {[values(f) for f in held_frames]} against "
+                             f"{[values(f) for f in frames]}")
+            if held.false_starts != model.false_starts:
+                wrong.append(f"false starts {held.false_starts} against {model.false_starts}")
+            by_place = {f.place_cycle: f for f in held_frames}
+            defer_of = {item["place"]: item for item in held.defers}
+            adopted = set(held.adopt_cycles)
+            for place, kind, count, requal in plan:
+                start = min(place + count, requal)
+                how = "DATA" if start == requal else "START"
+                frame = by_place.get(place)
+                if frame is None and how == "DATA":
+                    how = "false_start"
+                item = defer_of.get(place)
+                got = None if item is None else (item["end"], item["how"])
+                want = (start, how)
+                if got != want or (frame is not None and frame.start_cycle != start) \
+                        or not set(range(place, start)) <= adopted \
+                        or (kind == "over_requal" and (requal in adopted
+                                                       or requal not in held.firm_cycles)):
+                    wrong.append(f"{kind} from W {place} (T {requal}): deferred start ended "
+                                 f"{got}, want {want}; started in "
+                                 f"{None if frame is None else frame.start_cycle}; adoptions "
+                                 f"{sorted(c for c in adopted if place <= c <= requal + 1)}")
+                    continue
+                cover[f"{kind}_{how}"] += 1
+                cover["held_ticks"] += item["held_ticks"]
+                cover["start_tick"] += item["start_tick"]
+                cover["not_adopted_on_requal"] += kind == "over_requal"
+            cover["late_settled_in_hunt"] += sum(
+                1 for cycle, what, *_ in held.late_fixes
+                if what == "start" and cycle - 1 in set(held.firm_cycles))
+            if wrong:
+                _finding("deferred start", f"{label}: " + "; ".join(wrong))
+        # one frame deferred over an arm, one over a disabled cycle
+        place = next(f.place_cycle for f in frames if f.place_cycle > 0)
+        plain_arm = RxModel(8, 32)
+        for item in pend:
+            plain_arm.set_cfg(*item)
+        plain_frames = plain_arm.run(transitions, end, ts_of, arm_cycles=[place + 1])
+        for what, extra, arms in (
+                ("arm", _defer_copies(cfg, range(place, place + 3)), [place + 1]),
+                ("disabled", _defer_copies(cfg, [place]) + [
+                    (place + 1, _disabled_copy(cfg)), (place + 3, copy.deepcopy(cfg))], [])):
+            case = f"deferred start {rate} over an {what}" if what == "arm" else \
+                f"deferred start {rate} dropped by enable 0"
+            held = RxModel(8, 32)
+            for item in pend + extra:
+                held.set_cfg(*item)
+            held_frames = _compare(case, held, pend + extra, transitions, end, 8, ts_of,
+                                   arm_cycles=arms)[1]
+            item = [entry for entry in held.defers if entry["place"] == place]
+            if what == "arm":
+                ok = [values(f) for f in held_frames] == [values(f) for f in plain_frames] \
+                    and [values(f) for f in held.dropped] \
+                    == [values(f) for f in plain_arm.dropped] \
+                    and any(f.place_cycle == place for f in held.dropped) and item
+            else:
+                lost = next(f for f in frames if f.place_cycle == place)
+                ok = [item_["how"] for item_ in item] == ["disabled"] \
+                    and [values(f) for f in held_frames if f.done_cycle < place] \
+                    == [values(f) for f in frames if f.done_cycle < place] \
+                    and not any(f.edge_cycle == lost.edge_cycle for f in held_frames)
+            if ok:
+                cover[f"{what}_dropped"] += 1
+            else:
+                _finding("deferred start", f"{case}: from W {place}: deferred {item}; frames "
+                         f"{[values(f) for f in held_frames]}, dropped "
+                         f"{[values(f) for f in held.dropped]}")
+    wanted = [f"{kind}_{how}" for kind, how in (
+        ("hold_1", "START"), ("hold_3", "START"), ("to_before_requal", "START"),
+        ("to_requal", "DATA"), ("to_requal", "false_start"), ("over_requal", "DATA"),
+        ("over_requal", "false_start"), ("tick_in_start", "START"))]
+    wanted += ["held_ticks", "start_tick", "not_adopted_on_requal", "arm_dropped",
+               "disabled_dropped"]
+    missing = [name for name in wanted if not cover[name]]
+    if not _FINDINGS:
+        assert not missing, f"deferred-start cases not exercised: {missing} ({dict(cover)})"
+    return dict(cover)
+
+
+def _disabled_copy(cfg):
+    """``cfg`` with enable 0."""
+    off = copy.deepcopy(cfg)
+    off.enable = 0
+    return off
 
 
 # Idle-line pulse pairs (spec 4.3 "Long start", 4.6): two low pulses under two
@@ -5738,7 +6208,7 @@ def _one_pulse_check(count=ONE_PULSE_STREAMS):
             edge = max(c for c in loads if c <= item["start_edge"])
             fields = [(f.data, f.parity_err, f.framing_err, f.brk, f.edge_cycle) for f in got]
             if fields == [(*item["want"], edge)] and not false_starts:
-                place = placements[got[0].start_cycle]
+                place = placements[got[0].place_cycle]
                 offset = place["placed"] - bisect_right(ticks, item["start_edge"] - 1)
                 cover[f"{where}_placed_{offset}".replace("-", "minus")] += 1
                 cover["long_starts"] += place["long"]
@@ -5885,11 +6355,12 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     start-bit sweep at 8.02 clocks a tick (_start_bit_sweep_check), low
     pulses on the idle line before three high tick samples
     (_idle_three_high_check), seven-sample start bits at 2.05 to 9.44
-    clocks a tick with the long start held over an adoption too
+    clocks a tick with the long start deferred by an adoption too
     (_seven_sample_check), pairs of low pulses on the idle line
     (_idle_pulse_pair_check), the low-run measure against its definition
-    (_low_run_check) and random streams with one pulse per frame
-    (_one_pulse_check); with ``defer`` the frames not as sent or outside a
+    (_low_run_check), random streams with one pulse per frame
+    (_one_pulse_check) and starts deferred by adoptions (_defer_check);
+    with ``defer`` the frames not as sent or outside a
     margin that the checks find (_stop_ref_check's and the findings,
     _finding), a seven-sample start bit's among them, are left in
     ``_self_check.not_as_sent`` for the caller to fail on; the frames with
@@ -6004,6 +6475,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     _self_check.idle_pulse_pair_cover = _idle_pulse_pair_check()
     _self_check.low_run_cover = _low_run_check()
     _self_check.one_pulse_cover = _one_pulse_check()
+    _self_check.defer_cover = _defer_check()
     _self_check.not_as_sent = _stop_ref_check.not_as_sent + [
         f"{check}: {text}" for check, text in _FINDINGS]
     _self_check.findings_by_check = dict(Counter(check for check, _ in _FINDINGS))
@@ -6089,7 +6561,8 @@ if __name__ == "__main__":
           f"three high tick samples: {_self_check.idle_three_high}; the seven-sample start "
           f"bits: {_self_check.seven_sample_cover}; idle pulse pairs: "
           f"{_self_check.idle_pulse_pair_cover}; the low-run measure: "
-          f"{_self_check.low_run_cover}; the one-pulse streams: {_self_check.one_pulse_cover}")
+          f"{_self_check.low_run_cover}; the one-pulse streams: {_self_check.one_pulse_cover}; "
+          f"the deferred starts: {_self_check.defer_cover}")
     print(f"disabled-edge episodes whose low stretch at the enable is long (spec 4.6, from "
           f"its first cycle, before the enable), with edge_lock clear and so no long start "
           f"(spec 4.3), each frame checked as sent: "
