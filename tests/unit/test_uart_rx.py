@@ -22,6 +22,7 @@ BUILD = {
 }
 
 import ast
+import math
 import os
 import random
 from bisect import bisect_left
@@ -31,7 +32,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, TS_SYNC_LATENCY, TS_W
-from model.rx_model import (BREAK_WAIT, DATA, HUNT, IDLE_STATES, LINE_WAIT, PARITY, START, STOP1,
+from model.rx_model import (BREAK_WAIT, DATA, HUNT, LINE_WAIT, PARITY, START, STOP1,
                             STOP2, FrameRegister, Levels, PhaseAccumulator, UartRxModel,
                             glitch_filter_run, inflight_cycles, normalize, ts_clear_window)
 
@@ -318,7 +319,7 @@ class Expected:
         self.adopt = [int(c in stim.adopts) for c in range(end)]
         self.capture = [int(bool(stim.capture(c))) if stim.capture else 0 for c in range(end)]
         self.cfg_at = {max(c, 0): cfg.pack() for c, cfg in stim.cfg_schedule}
-        self.idle = [int(model.engine.state_at(c) in IDLE_STATES) for c in range(end)]
+        self.idle = [int(model.idle_at(c)) for c in range(end)]
         self.line_wait_entries = [c for c, state in model.engine.state_changes if state == LINE_WAIT]
         self.state_at = model.engine.state_at
         # A frame dropped across an arm keeps the events raised before the clear.
@@ -3512,15 +3513,16 @@ async def long_start_refused_or_false(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def long_start_held_through_adoption(dut):
-    """cp_rx_long_adopt, spec 4.3 ("Long start") and 2.3: LONG_TO_START
-    frames (long_start armed on tick A + 2) with adopt_i high in the cycle
-    after the arming tick, and (above four clocks a tick) in that cycle and
-    the next: long_start holds
-    through the adoption cycles and the frame starts in the first cycle
-    after them, placed for its first tick (base 2) and received as sent.
-    The tick grid phase keeps ticks out of the adoption cycles and the start
-    cycle (a tick in the start cycle is not counted, which would move the
-    samples one tick later).
+    """cp_rx_long_adopt, spec 4.3 ("Long start", "Deferred start") and 2.3:
+    LONG_TO_START frames (long_start armed on tick A + 2) with adopt_i high
+    in the cycle after the arming tick, and (above four clocks a tick) in
+    that cycle and the next: the first adoption cycle places the long start
+    and the frame starts in the first cycle after them, placed for its
+    first tick (base 2) and received as sent. The tick grid phase keeps
+    ticks out of the adoption cycles and the start cycle; in the cases
+    added after those, where the tick grid has the gap (P 3.3), the tick
+    after the arming one falls in the start cycle after two adoption
+    cycles, and counts there as in START.
     Against the model in every cycle at tick periods 8.02, 54.254 and 3.3;
     the same stimuli at 16x (3.3), where adopt_i holds the filter's start."""
     rng = random.Random("uart-rx-long-start-adoption")
@@ -3530,16 +3532,21 @@ async def long_start_held_through_adoption(dut):
         period = (1 << acc_w) / baud_inc
         stim = grid_stimulus(rng, acc_w, baud_inc)
         cases, holds = [], []
-        # two adoption cycles and the start cycle fit between two ticks
-        # only from a tick period of four clocks on
-        for count in (1, 2, 1, 2) if period > 4 else (1, 1):
-            # No tick in the adoption cycles (a tick there would end
-            # long_start) nor in the start cycle after them: spec 4.3 does
-            # not count a tick in the HUNT->START cycle, while the long
-            # start's tcnt (base - 2) is that of the cycle after tick E.
-            def fits(stim, first, count=count):
-                return pulse_fits(period, 2)(stim, first) and \
-                    stim._tick(first + 3) > stim._tick(first + 2) + count + 1
+        # (adoption cycles, cycles from the arming tick to the next): first
+        # None, no tick in the adoption cycles nor in the start cycle after
+        # them (two adoption cycles and the start cycle fit between two
+        # ticks only from a tick period of four clocks on); then the next
+        # tick in the second adoption cycle or in the start cycle, where the
+        # tick grid has that gap (spec 4.3, "Deferred start": counted as in
+        # START)
+        shapes = [(count, None) for count in ((1, 2, 1, 2) if period > 4 else (1, 1))]
+        shapes += [(count, gap) for count in (1, 2) for gap in tick_gaps(period)
+                   if 2 <= gap <= count + 1]
+        for count, gap in shapes:
+            def fits(stim, first, count=count, gap=gap):
+                after = stim._tick(first + 3) - stim._tick(first + 2)
+                return pulse_fits(period, 2)(stim, first) and (
+                    after > count + 1 if gap is None else after == gap)
             index, edge, first = long_shape(stim, period, LONG_TO_START, rng.getrandbits(8) | 1,
                                             "early", fits)
             arm = stim.ticks[first + 2]
@@ -3560,7 +3567,7 @@ async def long_start_held_through_adoption(dut):
                 f"{label}: frame {index} started in cycle {frame.start_cycle}, want {cycle}"
             held += 1
     if OS == 8:
-        dut._log.info("%d long starts held through one or two adoption cycles", held)
+        dut._log.info("%d long starts deferred by one or two adoption cycles", held)
         dut._log.info("cover: cp_rx_long_adopt")
 
 
@@ -3604,3 +3611,915 @@ async def long_start_gap_from_gap_early(dut):
                 flags.append(frame.gap)
     if OS == 8:
         dut._log.info("long starts at base 7: gap flags %s from gap_early", flags)
+
+
+# ------------------------------------------- deferred starts at 8x (spec 2.3, 4.3)
+# An adoption cycle W that holds a start places it there (spec 4.3, HUNT,
+# "Deferred start"): the start comes in the first cycle without an
+# adoption, its samples, timestamp and gap flag those of a start in W,
+# whatever ticks the cycles after W hold; a re-qualification tick inside
+# the deferral is taken in HUNT, straight to DATA or a false start, in a
+# cycle that is no idle point (idle_o 0, adopt_i ignored). Tick grids
+# (name, ACC_W, baud_inc) of 2.0, 2.1, 2.5 and 3.1 clocks a tick. W is the
+# cycle after a tick at these periods, so the next tick comes floor(P) - 1
+# or ceil(P) - 1 cycles after W: in the second of two adoption cycles, in
+# the start cycle, or after the deferral. (So W itself holds no tick, and
+# one adoption cycle has none.)
+# (baud_inc is rounded: at P 2.5 the period lies a hair above 2.5 clocks,
+# so that three tick samples five clocks apart lie under 2P there.)
+DEFER_GRIDS = [(f"P {period}", 32, round((1 << 32) / period)) for period in (2.0, 2.1, 2.5, 3.1)]
+# idle_gap of the deferred-start stimuli, in bit times, and the idle ticks
+# ahead of each case (before the tick grid phase it needs), so that the
+# idle count of spec 4.3 ("Idle gap") lies on either side of the threshold.
+DEFER_IDLE_GAP = 2
+DEFER_IDLE = (9, 17)
+# Idle ticks searched for a tick grid phase that fits a case: more than the
+# grids' own periods in ticks (10 at P 2.1 and 3.1).
+DEFER_PHASE_TICKS = 64
+
+
+# The places of the first tick after W that the tests must reach at 8x:
+# (adoption cycles, where, as defer_where names it). One adoption cycle W
+# holds no tick at these periods.
+DEFER_PLACES = [(1, "a tick in the start cycle"), (1, "no tick in the deferral"),
+                (2, "a tick in adoption cycle W+1"), (2, "a tick in the start cycle"),
+                (2, "no tick in the deferral")]
+# A re-qualification on the first tick after W, inside the deferral.
+DEFER_REQUAL_PLACES = [(1, "a tick in the start cycle"),
+                       (2, "a tick in adoption cycle W+1, which starts the frame"),
+                       (2, "a tick in the start cycle")]
+DEFER_FILTER_KINDS = ("clean start", "start pulse", "idle pulse")
+
+
+def grid_period(acc_w, baud_inc):
+    return (1 << acc_w) / baud_inc
+
+
+def tick_gaps(period):
+    """The cycles between two ticks of a constant increment (spec 3)."""
+    return sorted({math.floor(period), math.ceil(period)})
+
+
+def three_sample_pulses_fit(period):
+    """Whether three tick samples, from the clock of the first through the
+    clock of the third, can lie under 2P apart (spec 4.2, "Pulses under two
+    ticks"): where 2P is not a whole number of clocks."""
+    return math.floor(2 * period) < 2 * period
+
+
+def defer_where(adopts, after, end):
+    """Where the first tick after W falls, ``after`` cycles after it, for
+    ``adopts`` adoption cycles from W on and a deferral that ends ``end``
+    cycles after W (its start cycle)."""
+    if after > end:
+        return "no tick in the deferral"
+    if after < adopts:
+        return f"a tick in adoption cycle W+{after}" + (", which starts the frame"
+                                                         if after == end else "")
+    return "a tick in the start cycle"
+
+
+def defer_categories(period):
+    """(adoption cycles, cycles from the flip's tick E to the next tick)
+    per deferral a tick grid of ``period`` gives: one per place of the
+    first tick after W = E + 1 (defer_where, for a start that ends the
+    deferral in the first cycle without an adoption)."""
+    out, seen = [], set()
+    for adopts in (1, 2):
+        for gap in tick_gaps(period):
+            where = defer_where(adopts, gap - 1, adopts)
+            if (adopts, where) not in seen:
+                seen.add((adopts, where))
+                out.append((adopts, gap))
+    return out
+
+
+def phase_for(stim, holds, limit=DEFER_PHASE_TICKS):
+    """The fewest idle ticks (up to ``limit``) after which ``holds(first
+    tick index)`` holds for a case built there, or None: the tick grid is
+    fixed, so the phases ahead can be tried without building them."""
+    return next((k for k in range(limit) if holds(stim.position + k)), None)
+
+
+def gap_at(stim, index):
+    """Cycles from tick ``index`` to the next tick."""
+    return stim._tick(index + 1) - stim._tick(index)
+
+
+def under_two_periods(stim, first, last, period):
+    """A pulse from the clock of tick ``first`` through the clock of tick
+    ``last`` lasts under 2P (spec 4.2): its clock samples less one."""
+    return stim._tick(last) - stim._tick(first) < 2 * period
+
+
+class DeferCase:
+    """One case of the deferred-start tests, of a ``kind`` (the start bit's
+    shape) and named ``label``: the frame ``index`` of
+    stim.intended (None: a false start, no frame); ``edge`` the cycle of
+    the falling edge its timestamp takes; ``flip`` the index of the last
+    tick before its start cycle W on the line without adoptions (W is that
+    tick's cycle + 1: the filter's flip, the long start's arming tick or
+    the false start before it, spec 4.3); ``adopts`` the adoption cycles from W on; at 8x
+    ``requal`` the index of its re-qualification tick where a lead of 3
+    puts it on the first tick after W, ``fails`` whether that reads high (a
+    false start), ``late`` whether that vote is left to the next clock
+    sample (a false start then comes in the cycle after the tick), ``firm``
+    whether W itself starts straight to DATA (a long start to DATA);
+    ``placed`` (reference tick index, offset, est) for check_placements on
+    the line without adoptions, None where spec_placement does not apply
+    (a start right after a false start)."""
+
+    def __init__(self, kind, label, index, edge, flip, adopts, requal=None, fails=False,
+                 firm=False, placed=None, late=False):
+        self.kind, self.label, self.index, self.edge = kind, label, index, edge
+        self.flip, self.adopts = flip, adopts
+        self.requal, self.fails, self.firm, self.placed = requal, fails, firm, placed
+        self.late = late
+        self.w = None
+
+    def plan(self, ticks):
+        """Spec 4.3 at 8x from the tick grid: (W, the cycle that ends the
+        deferral, how it ends: "START" in the first cycle without an
+        adoption, "DATA" straight to DATA on the re-qualification tick (W
+        itself for a long start to DATA), "false" a false start there,
+        "late false" straight to DATA there and a false start in the next
+        cycle; where the first tick after W falls)."""
+        w = ticks[self.flip] + 1
+        if self.firm:
+            end, how = w, "DATA"
+        elif self.requal is not None and ticks[self.requal] <= w + self.adopts:
+            end = ticks[self.requal]
+            how = ("late false" if self.late else "false") if self.fails else "DATA"
+        else:
+            end, how = w + self.adopts, "START"
+        after = ticks[bisect_left(ticks, w + 1)] - w
+        return w, end, how, defer_where(self.adopts, after, end - w)
+
+
+class DutRecord:
+    """The DUT's outputs of one run of drive_recorded: idle_o per cycle, the
+    done_o cycles, the frames the packer took (frame_o) in order, and
+    ``mismatches`` [(cycle, what)] where an output differed from the
+    model."""
+
+    def __init__(self):
+        self.idle, self.done, self.frames, self.mismatches = [], [], [], []
+
+    def by_ts(self):
+        """{timestamp: (frame, its done_o cycle)}; a one-stop frame's k-th
+        record completed on the k-th done_o (no ts_clear here)."""
+        done = self.done + [None] * (len(self.frames) - len(self.done))
+        return {frame.ts: (frame, cycle) for frame, cycle in zip(self.frames, done)}
+
+
+async def drive_recorded(dut, exp, label):
+    """drive() that records what the DUT gives (DutRecord) and collects
+    every output that differs from the model in a cycle instead of
+    stopping there, so that the DUT's frames can be judged against the
+    bytes sent apart from the model."""
+    rec = DutRecord()
+    prev = {}
+
+    def put(name, value):
+        if prev.get(name) != value:
+            getattr(dut, name).value = value
+            prev[name] = value
+
+    def differs(cycle, name, got, want):
+        if got != want:
+            rec.mismatches.append((cycle, f"{name} {got}, model {want}"))
+
+    for cycle in range(exp.end):
+        await RisingEdge(dut.clk_i)
+        put("tick_i", exp.tick[cycle])
+        put("line_i", exp.line[cycle])
+        put("sync_i", exp.sync[cycle])
+        put("hit_i", exp.hit[cycle])
+        put("adopt_i", exp.adopt[cycle])
+        put("low_long_i", exp.low_long[cycle])
+        put("capture_i", exp.capture[cycle])
+        put("frame_ready_i", exp.ready[cycle])
+        put("ts_clear_i", exp.clear[cycle])
+        dut.ts_i.value = ts_of(cycle)
+        if cycle in exp.cfg_at:
+            put("cfg_i", exp.cfg_at[cycle])
+        await ReadOnly()
+        differs(cycle, "filt_set_o", read_int(dut.filt_set_o), exp.filt_set[cycle])
+        idle = read_int(dut.idle_o)
+        rec.idle.append(idle)
+        differs(cycle, "idle_o", idle, exp.idle[cycle])
+        differs(cycle, "inflight_o", read_int(dut.inflight_o), exp.inflight[cycle])
+        strobe, frame = read_int(dut.strobe_o), exp.strobe.get(cycle)
+        differs(cycle, "strobe_o", strobe, int(frame is not None))
+        if strobe and frame is not None:
+            differs(cycle, "strobe par/framing/brk",
+                    (read_int(dut.par_err_o), read_int(dut.framing_o), read_int(dut.brk_o)),
+                    (frame.parity_err, frame.stop1_err, frame.brk))
+        done, frame = read_int(dut.done_o), exp.done.get(cycle)
+        differs(cycle, "done_o", done, int(frame is not None))
+        if done:
+            rec.done.append(cycle)
+            if frame is not None:
+                differs(cycle, "done_good_o", read_int(dut.done_good_o), frame.good)
+        data_done, frame = read_int(dut.data_done_o), exp.data_done.get(cycle)
+        differs(cycle, "data_done_o", data_done, int(frame is not None))
+        if data_done and frame is not None:
+            differs(cycle, "data_o", read_int(dut.data_o), frame.data)
+        valid = read_int(dut.frame_valid_o)
+        differs(cycle, "frame_valid_o", valid, exp.valid[cycle])
+        if valid:
+            got = Frame.unpack(read_int(dut.frame_o))
+            if exp.valid[cycle]:
+                differs(cycle, "frame_o", got, frame_of(exp.shown[cycle]))
+            if exp.ready[cycle]:
+                rec.frames.append(got)
+    await FallingEdge(dut.clk_i)
+    return rec
+
+
+def defer_stimulus(rng, acc_w, baud_inc):
+    stim = GridStimulus(rng, acc_w, baud_inc)
+    stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0, idle_gap=DEFER_IDLE_GAP)
+    stim.idle(2 * OS)
+    return stim
+
+
+def defer_place(stim, holds, what, unreachable):
+    """Random idle ticks (DEFER_IDLE), then the fewest more after which
+    ``holds`` fits the case; False (and ``what`` noted in
+    ``unreachable``) where no phase of the tick grid fits it."""
+    stim.idle(stim.rng.randint(*DEFER_IDLE))
+    more = phase_for(stim, holds)
+    if more is None:
+        unreachable.append(what)
+        return False
+    stim.idle(more)
+    return True
+
+
+def check_defer_cases_meant(stim, plain, label, cases):
+    """At 8x, on the line without adoptions (the model's run, spec 4.3 and
+    4.6 from the inputs): each frame of ``cases`` starts in W, the cycle
+    after its tick ``flip``, and is placed where spec_placement puts it
+    (check_placements: for the reference tick named, with the est or base
+    named); a false start comes on its re-qualification tick, or in the
+    cycle after it for a vote left to the next clock sample; for those
+    (REQUAL_LATE) the false start before W on its tick, and the votes of
+    the re-qualification from the inputs: a bare run of the newest three."""
+    by_edge = {f.edge_cycle: f for f in plain.frames}
+    placements = []
+    for case in cases:
+        w = stim.ticks[case.flip] + 1
+        requal = None if case.requal is None else stim.ticks[case.requal]
+        if case.late:
+            ticks = stim.ticks[case.requal - 4:case.requal + 1]
+            votes = [plain.sync[c] for c in ticks]
+            assert stim.ticks[case.flip] in plain.false_starts and votes == [0, 0, 1, 1, 1] \
+                and not plain.sync[ticks[2] - 1] and plain.sync[requal + 1] == case.fails, \
+                f"{label}: {case.label}: not the vote meant {votes}, false starts " \
+                f"{plain.false_starts}"
+        if case.index is None:
+            at = requal + 1 if case.late else requal
+            assert at in plain.false_starts, \
+                f"{label}: {case.label}: no false start in cycle {at}"
+            continue
+        frame = by_edge.get(case.edge)
+        assert frame is not None and frame.start_cycle == w, \
+            f"{label}: {case.label}: started in cycle {frame and frame.start_cycle}, spec {w}"
+        if case.placed is None:
+            continue
+        reference, offset, est = case.placed
+        placements.append((plain.frames.index(frame), case.edge, reference, (offset,), (est,)))
+    check_placements(plain, stim, label, placements)
+
+
+def check_defer_run(stim, cases, ref, rec, label):
+    """Per case, how the DUT's run with the adoptions (``rec``) differs from
+    the bytes sent, from its own run on the line without them (``ref``) and,
+    at 8x, from spec 4.3's deferral (idle_o from W through the cycle after
+    the deferral ends): {case label: [what]}, and frames of no case under
+    "``label``: frames of no case". Without the adoptions each frame must
+    come as sent as well, so that the reference is right."""
+    failures = {}
+    extra = f"{label}: frames of no case"
+    for run, record in (("without adoptions", ref), ("with them", rec)):
+        if len(record.by_ts()) != len(record.frames) or len(record.done) != len(record.frames):
+            failures.setdefault(extra, []).append(
+                f"{run}: {len(record.frames)} frames, {len(record.by_ts())} timestamps, "
+                f"{len(record.done)} done_o")
+    ref_frames, got_frames = ref.by_ts(), rec.by_ts()
+    known = set()
+    for case in cases:
+        what = failures.setdefault(case.label, [])
+        if case.index is not None:
+            data, kind = stim.intended[case.index]
+            ts = ts_of(stim.start_edges[case.index])
+            known.add(ts)
+            for run, frames in (("without adoptions", ref_frames), ("with them", got_frames)):
+                frame, _ = frames.get(ts, (None, None))
+                if frame is None:
+                    what.append(f"{run}: no frame with the timestamp of cycle "
+                                f"{stim.start_edges[case.index]}")
+                elif (frame.data, frame.parity_err, frame.framing_err, frame.brk) != \
+                        (data, 0, 0, 0) or kind != "ok":
+                    what.append(f"{run}: data {frame.data:#x} flags {frame.parity_err}"
+                                f"{frame.framing_err}{frame.brk}, sent {data:#x}")
+            if ts in ref_frames and ts in got_frames:
+                (want, want_done), (got, got_done) = ref_frames[ts], got_frames[ts]
+                fields = ["data", "parity_err", "framing_err", "brk"]
+                if OS == 8:
+                    # the same idle count and stop strobe: the gap flag, the
+                    # hit taken at the strobe, and its cycle (at 16x a
+                    # deferral can move the frame, and the idle count
+                    # before the next, by a tick)
+                    fields += ["gap", "trigger"]
+                    if got_done != want_done:
+                        what.append(f"stop strobe in cycle {got_done}, {want_done} without "
+                                    "the adoptions")
+                for name in fields:
+                    if getattr(got, name) != getattr(want, name):
+                        what.append(f"{name} {getattr(got, name)}, {getattr(want, name)} "
+                                    "without the adoptions")
+        if OS == 8:
+            w, end, how, _ = case.plan(stim.ticks)
+            idle = rec.idle
+            want = [1] * (end - w) + {"START": [1, 0], "DATA": [0, 0], "false": [0, 1],
+                                      "late false": [0, 0, 1]}[how]
+            got = idle[w:w + len(want)]
+            if got != want:
+                what.append(f"idle_o {got} in cycles {w}..{w + len(want) - 1}, spec {want} "
+                            f"({how})")
+            if how in ("false", "late false") and any(
+                    f.ts == ts_of(case.edge) for frames in (ref_frames, got_frames)
+                    for f, _ in frames.values()):
+                what.append("a frame from a false start")
+        if not what:
+            del failures[case.label]
+    for run, frames in (("without adoptions", ref_frames), ("with them", got_frames)):
+        for ts, (frame, _) in frames.items():
+            if ts not in known:
+                failures.setdefault(extra, []).append(f"{run}: data {frame.data:#x} ts {ts:#x}")
+    return failures
+
+
+def mismatches_by_case(cases, mismatches, label):
+    """Model mismatches [(cycle, what)] per case: the case whose edge is the
+    last at or before the cycle ("``label``: before the first case")."""
+    edges = sorted((case.edge, case.label) for case in cases)
+    out = {}
+    for cycle, what in mismatches:
+        k = bisect_left([edge for edge, _ in edges], cycle + 1) - 1
+        name = edges[k][1] if k >= 0 else f"{label}: before the first case"
+        out.setdefault(name, []).append(f"cycle {cycle}: {what}")
+    return out
+
+
+class DeferResults:
+    """The outcome of one deferred-start test over its tick grids: the
+    cases run, those whose DUT frames or idle_o are not as the bytes sent,
+    the line without the adoptions and spec 4.3 give, and those with a
+    model mismatch (told apart, so that a model behind the spec shows as
+    such), and the combinations no tick grid phase reaches."""
+
+    def __init__(self, name):
+        self.name = name
+        self.cases, self.failures, self.model, self.unreachable = [], {}, {}, []
+        self.deferred_ticks = set()
+        # at 8x (kind, adoption cycles, how the deferral ends, where the
+        # first tick after W falls) of every case run
+        self.reached = set()
+
+    async def run(self, dut, stim, cases, label, seed):
+        """The line without adoptions (model and DUT), the cases meant on
+        it at 8x, then with adopt_i in each case's adoption cycles (at 16x
+        from the model's start cycle); both runs against the model in every
+        cycle, the second against the first and the bytes sent."""
+        assert not stim.adopts
+        plain = stim.build(random.Random(f"{seed}-handshake"))
+        assert len(plain.frames) == sum(1 for c in cases if c.index is not None), \
+            f"{label}: {len(plain.frames)} frames without adoptions"
+        by_edge = {f.edge_cycle: f for f in plain.frames}
+        for case in cases:
+            if OS == 8:
+                case.w, end, how, where = case.plan(stim.ticks)
+                case.label += f", {where}"
+                self.reached.add((case.kind, case.adopts, how, where))
+                if where != "no tick in the deferral":
+                    self.deferred_ticks.add(case.label)
+            elif case.index is None:
+                case.w = stim.ticks[case.flip] + 1
+            else:
+                case.w = by_edge[case.edge].start_cycle
+        if OS == 8:
+            check_defer_cases_meant(stim, plain, label, cases)
+        ref = await drive_recorded(dut, plain, f"{label}, without adoptions")
+        await release(dut)
+        stim.adopts = {case.w + k for case in cases for k in range(case.adopts)}
+        exp = stim.build(random.Random(f"{seed}-handshake"))
+        rec = await drive_recorded(dut, exp, label)
+        await release(dut)
+        failures = check_defer_run(stim, cases, ref, rec, label)
+        model = mismatches_by_case(cases, [(c, f"without adoptions: {w}")
+                                           for c, w in ref.mismatches] + rec.mismatches, label)
+        self.cases += [case.label for case in cases]
+        self.failures.update(failures)
+        self.model.update(model)
+        dut._log.info("%s: %d cases, %d not as sent or not as without the adoptions, %d with a "
+                      "model mismatch", label, len(cases), len(failures), len(model))
+
+    def finish(self, dut, required):
+        """Logs and asserts: at 8x every (kind, adoption cycles, how, where)
+        of ``required`` reached (how None: any), every case as sent and as
+        without the adoptions, and none with a model mismatch."""
+        if OS == 8:
+            missing = [want for want in required if not any(
+                (kind, adopts, where) == (want[0], want[1], want[3]) and
+                want[2] in (None, how) for kind, adopts, how, where in self.reached)]
+            assert not missing, f"{self.name}: not reached {missing}; no tick grid phase " \
+                                f"fits {self.unreachable}"
+        for what, cases in (("not as sent, not as without the adoptions or not as spec 4.3 "
+                             "defers them", self.failures),
+                            ("with a model mismatch", self.model)):
+            dut._log.info("%s: %d of %d cases %s%s", self.name,
+                          sum(1 for case in cases if case in self.cases), len(self.cases), what,
+                          "" if set(cases) <= set(self.cases) else ", and frames of no case")
+            for case, items in cases.items():
+                tick = " [a tick in the deferral]" if case in self.deferred_ticks else ""
+                dut._log.info("  %s%s: %s", case, tick, "; ".join(items[:3]))
+        if OS == 8:
+            held = [case for case in self.cases if case in self.deferred_ticks]
+            dut._log.info("%s: %d cases with a tick in the deferral, %d of them failing; %d "
+                          "failing without one", self.name, len(held),
+                          sum(1 for case in held if case in self.failures),
+                          sum(1 for case in self.failures
+                              if case in self.cases and case not in self.deferred_ticks))
+            for case in held:
+                if case not in self.failures:
+                    dut._log.info("  a tick in the deferral, as without the adoptions: %s", case)
+        if self.unreachable:
+            dut._log.info("%s: no tick grid phase fits %s", self.name, self.unreachable)
+        assert not self.failures, \
+            f"{self.name}: {len(self.failures)} cases not as sent or not as without the " \
+            f"adoptions: {sorted(self.failures)}"
+        assert not self.model, \
+            f"{self.name}: {len(self.model)} cases with a model mismatch: {sorted(self.model)}"
+
+
+def defer_label(grid, what, adopts, period_gap):
+    return f"{grid}: {what}, {adopts} adoption cycle{'s' * (adopts > 1)}, " \
+           f"next tick {period_gap} cycles after the flip's"
+
+
+def pulse_byte(rng, position, first, count, level):
+    """A random byte whose frame position ``position`` (1..8, a data bit) is
+    at ``level``, and so is the neighbouring position on a side that a
+    pulse on tick samples ``first`` .. ``first`` + ``count`` - 1 of it
+    touches: the pulse then has the bit's own level on both sides."""
+    bits = [0] + [rng.getrandbits(1) for _ in range(8)] + [1]
+    bits[position] = level
+    if first == 0:
+        bits[position - 1] = level
+    if first + count == OS:
+        bits[position + 1] = level
+    assert bits[0] == 0 and bits[9] == 1, (position, first, count, level)
+    return sum(bit << k for k, bit in enumerate(bits[1:9]))
+
+
+def data_pulse_positions(first, count, level):
+    """Data bits (frame positions) whose pulse on samples ``first`` ..
+    has the bit's own level on both sides (pulse_byte): not next to the
+    start bit for a high bit's pulse from its first sample, nor the stop
+    bit for a low bit's to its last."""
+    return [m for m in range(1, 9) if not (first == 0 and level == 1 and m == 1)
+            and not (first + count == OS and level == 0 and m == 8)]
+
+
+# Start bits with a pulse under two ticks whose start the filter's flip
+# brings (spec 4.2, 4.3): (name, the pulse in the start bit as in
+# grid_frame, whether the start edge falls on its first tick's clock, the
+# flip's tick E from the first tick A, (offset from A, est) of the
+# placement of spec 4.3). High on one to three tick samples from sample 1:
+# the flip two to four ticks late, the samples placed within two ticks
+# after A (est 4); high on sample 2 after an edge on A's clock (its run
+# before the pulse not long, spec 4.6, so no long start comes first): the
+# flip two ticks late; one clock high after sample 2 after an edge on A's
+# clock, which abandons the flip waiting for it: the flip on sample 3 (est
+# 3), where the tick grid keeps the run before it not long; high on
+# samples 3 to 5 after the flip on sample 2.
+DEFER_START_PULSES = [
+    ("high on start samples 1-3", (1, 3), False, 6, (2, 4)),
+    ("high on start samples 1-2", (1, 2), False, 5, (1, 4)),
+    ("high on start sample 1", (1, 1), False, 4, (0, 4)),
+    ("high on start sample 2", (2, 1), True, 4, (0, 4)),
+    ("high one clock after start sample 2", (2, 0), True, 3, (0, 3)),
+    ("high on start samples 3-5", (3, 3), False, 2, (0, 2)),
+]
+# Low pulses on an idle line just before the start edge B (spec 4.3,
+# margins: placed -3..0 from B): (tick samples of the pulse, from the clock
+# of its first through the clock of its last; then one tick sample high;
+# the flip's tick E from B's first tick; the placement's offset from it,
+# est). The pulse's fall is the start edge of spec 4.4 and the frame's
+# timestamp (the high run after it keeps the edge lock).
+DEFER_IDLE_PULSES = [(2, 1, -3, 4), (1, 2, -2, 4)]
+
+
+def defer_filter_frame(stim, data, start_pulse=None, on_tick=False, data_pulse=None):
+    """An 8N1 frame on a high line from tick stim.position, as grid_frame
+    builds it (``start_pulse`` in its start bit, ``data_pulse`` (position,
+    (first, count)) in a data bit), its start edge on its first tick's
+    clock with ``on_tick``. Returns (its index, its start edge, its first
+    tick)."""
+    pulses = {}
+    if start_pulse is not None:
+        pulses[0] = start_pulse
+    if data_pulse is not None:
+        pulses[data_pulse[0]] = data_pulse[1]
+    start_at = stim._tick(stim.position) if on_tick else None
+    edge, first, _ = grid_frame(stim, data, pulses, start_at, placed=False)
+    return len(stim.intended) - 1, edge, first
+
+
+def start_pulse_fits(stim, first, pulse, on_tick, period):
+    """The start-bit pulse of DEFER_START_PULSES fits the tick grid from
+    tick ``first``: under 2P; a one-clock pulse with a free clock before
+    the next tick; at 8x the low run from an edge on the first tick's clock
+    to the pulse not long (spec 4.6), which would start the frame on the
+    long start before the flip."""
+    at, count = pulse
+    if count == 0:
+        if gap_at(stim, first + at) < 3:
+            return False
+    elif not under_two_periods(stim, first + at, first + at + count - 1, period):
+        return False
+    if OS == 8 and on_tick:
+        end = stim._tick(first + at) + (1 if count == 0 else 0) - 1
+        return not run_is_long(stim, stim._tick(first), end)
+    return True
+
+
+async def deferred_filter_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
+    """The cases of deferred_filter_start on one tick grid."""
+    period = grid_period(acc_w, baud_inc)
+    stim = defer_stimulus(rng, acc_w, baud_inc)
+    cases = []
+    count = 3 if three_sample_pulses_fit(period) else 2
+    # at 16x, every other place of the pulse in the bit
+    firsts = range(0, OS - count + 1, OS // 8)
+    for adopts, gap in defer_categories(period):
+        # clean start bits (the flip on tick A + 2), a pulse in a data bit
+        for level in (1, 0):
+            for first in firsts:
+                what = f"clean start, {'low' if level else 'high'} pulse on samples " \
+                       f"{first}-{first + count - 1} of a data bit"
+                label = defer_label(grid, what, adopts, gap)
+                stim.idle(rng.randint(*DEFER_IDLE))
+                # the data bit: a random one of those that some phase fits
+                positions = data_pulse_positions(first, count, level)
+                rng.shuffle(positions)
+                for position in positions:
+                    def holds(a, position=position, first=first):
+                        base = a + OS * position + first
+                        return gap_at(stim, a + 2) == gap and \
+                            under_two_periods(stim, base, base + count - 1, period)
+                    more = phase_for(stim, holds)
+                    if more is not None:
+                        break
+                else:
+                    results.unreachable.append(label)
+                    continue
+                stim.idle(more)
+                label = label.replace("a data bit", f"frame position {position}")
+                index, edge, first_tick = defer_filter_frame(
+                    stim, pulse_byte(rng, position, first, count, level),
+                    data_pulse=(position, (first, count)))
+                cases.append(DeferCase("clean start", label, index, edge, first_tick + 2, adopts,
+                                       placed=(first_tick, 0, 2)))
+        # start bits with a pulse (DEFER_START_PULSES), clean data bits
+        for what, pulse, on_tick, flip, (offset, est) in DEFER_START_PULSES:
+            def holds(a, pulse=pulse, on_tick=on_tick, flip=flip):
+                return gap_at(stim, a + flip) == gap and \
+                    start_pulse_fits(stim, a, pulse, on_tick, period)
+            label = defer_label(grid, what, adopts, gap)
+            if not defer_place(stim, holds, label, results.unreachable):
+                continue
+            index, edge, first_tick = defer_filter_frame(stim, rng.getrandbits(8), pulse,
+                                                         on_tick)
+            cases.append(DeferCase("start pulse", label, index, edge, first_tick + flip, adopts,
+                                   placed=(first_tick, offset, est)))
+        # a low pulse on the idle line just before the start edge
+        for samples, flip, offset, est in DEFER_IDLE_PULSES:
+            what = f"low pulse on {samples} tick samples, one high, then the start edge"
+            label = defer_label(grid, what, adopts, gap)
+            if not defer_place(stim, lambda a, s=samples, f=flip: gap_at(stim, a + s + 1 + f)
+                               == gap, label, results.unreachable):
+                continue
+            fall = stim._tick(stim.position)
+            stim.hold(0, samples, at=fall)
+            rise = stim._tick(stim.position - 1) + 1
+            stim.hold(1, 1, at=rise)
+            index, own_edge, first_tick = defer_filter_frame(stim, rng.getrandbits(8))
+            assert lock_kept(stim, rise, own_edge), f"{label}: the edge lock released"
+            stim.start_edges[-1] = fall
+            cases.append(DeferCase("idle pulse", label, index, fall, first_tick + flip, adopts,
+                                   placed=(first_tick, offset, est)))
+    stim.idle(2 * OS)
+    await results.run(dut, stim, cases, grid, f"{seed}-{grid}")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def deferred_filter_start(dut):
+    """cp_rx_defer_tick, spec 2.3 ("Adoption wins over a start") and 4.3
+    (HUNT, "Deferred start"), target 3: at tick periods of 2.0, 2.1, 2.5
+    and 3.1 clocks, 8N1 frames on an idle line whose start the glitch
+    filter's flip brings, with adopt_i in the cycle W after the flip's
+    tick and in the next (one or two adoption cycles), on the tick grid
+    phases that put the next tick in the second adoption cycle, in the
+    start cycle, or after the deferral (defer_categories; W itself holds
+    no tick at these periods). Each with a pulse under two ticks on tick
+    samples first .. first + 2 (two where three never lie under 2P) of a
+    data bit of either level, for every place of it in the bit (first 0
+    to OS - 3; the bit's level on both sides of it), or with a start bit
+    that holds one (DEFER_START_PULSES: the flip up to four ticks late,
+    or after it) or a low pulse on the idle line just before the start
+    edge (DEFER_IDLE_PULSES, placed up to three ticks before it). On the
+    line without adoptions, from the inputs: each frame starts in the
+    cycle after its flip's tick and is placed where spec 4.3 places it.
+    With them: each frame as sent, and its data, flags, timestamp, gap
+    flag, hit and stop strobe cycle those of the same line without the
+    adoptions (the DUT's own run of it, whose frames are checked against
+    the bytes sent as well); idle_o 1 from W through the start cycle, the
+    first without an adoption, and 0 after it. Both runs against the model
+    in every cycle; model mismatches are reported apart from the rest. At
+    16x the same stimuli, adopt_i from the model's start cycle, as sent
+    and as without the adoptions (data, flags, timestamp; a deferral there
+    can move a frame by a tick, and with it the idle count before the
+    next)."""
+    rng = random.Random("uart-rx-deferred-filter-start")
+    await start(dut)
+    results = DeferResults("deferred filter start")
+    for grid, acc_w, baud_inc in DEFER_GRIDS:
+        await deferred_filter_cases(dut, results, grid, acc_w, baud_inc, rng,
+                                    "deferred-filter-start")
+    results.finish(dut, [(kind, adopts, "START", where) for kind in DEFER_FILTER_KINDS
+                         for adopts, where in DEFER_PLACES])
+    if OS == 8:
+        dut._log.info("cover: cp_rx_defer_tick (a tick in a later adoption cycle, in the start "
+                      "cycle)")
+
+
+# Long starts (spec 4.3, "Long start") on a 7-sample start bit, as
+# long_shape builds them: to START, a high pulse under two ticks on its
+# samples 2 to 4 (2 to 3 where three tick samples never lie under 2P), the
+# low run before it from the first clock after the tick before A long, so
+# that long_start arms on tick A + 2 (base 2); to DATA, LONG_TO_DATA (base
+# 7, armed on tick A + 7), where three tick samples lie under 2P.
+def long_to_start_shape(count):
+    return [(0, 2, "early"), (1, count, "tick"), (0, OS - 3 - count, "early")]
+
+
+async def deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
+    """The cases of deferred_long_start on one tick grid."""
+    period = grid_period(acc_w, baud_inc)
+    stim = defer_stimulus(rng, acc_w, baud_inc)
+    cases = []
+    def to_start_fits(a, count):
+        # the pulse under 2P; the run before it long after tick A + 1, by
+        # the clock before tick A + 2 (spec 4.6): armed on tick A + 2
+        n = long_from(stim, stim._tick(a - 1) + 1, stim._tick(a + 2) - 1)
+        return under_two_periods(stim, a + 2, a + 1 + count, period) and n is not None and \
+            n > stim._tick(a + 1)
+
+    def to_data_fits(a):
+        # the run before the pulse not long, the one after it long after
+        # tick A + 6: armed on tick A + 7
+        n = long_from(stim, stim._tick(a + 4) + 1, stim._tick(a + 7) - 1)
+        return under_two_periods(stim, a + 2, a + 4, period) and n is not None and \
+            n > stim._tick(a + 6) and not run_is_long(stim, stim._tick(a), stim._tick(a + 2) - 1)
+
+    for repeat in range(2):
+        for adopts, gap in defer_categories(period):
+            # a pulse on three tick samples where one fits the phase, else on two
+            label = defer_label(grid, "long start to START (base 2)", adopts, gap) + \
+                f" #{repeat}"
+            stim.idle(rng.randint(*DEFER_IDLE))
+            for count in (3, 2):
+                more = phase_for(stim, lambda a: gap_at(stim, a + 2) == gap and
+                                 to_start_fits(a, count))
+                if more is not None:
+                    break
+            else:
+                results.unreachable.append(label)
+            if more is not None:
+                stim.idle(more)
+                label = label.replace("(base 2)", f"(base 2), high on start samples "
+                                                  f"2-{1 + count}")
+                index, edge, first = long_shape(stim, period, long_to_start_shape(count),
+                                                rng.getrandbits(8) | 1)
+                runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
+                assert OS == 16 or arming_tick(stim, runs) == first + 2, f"{label}: armed"
+                cases.append(DeferCase("long to START", label, index, edge, first + 2, adopts,
+                                       placed=(first, 0, 2)))
+        # straight to DATA in W: never deferred, adopt_i there changes nothing
+        for adopts in (1, 2):
+            what = "long start to DATA (base 7), adopt_i in its start cycle W"
+            label = f"{grid}: {what}" + (" and the next" if adopts > 1 else "") + f" #{repeat}"
+            if not three_sample_pulses_fit(period):
+                results.unreachable.append(label)
+                continue
+            if defer_place(stim, to_data_fits, label, results.unreachable):
+                index, edge, first = long_shape(stim, period, LONG_TO_DATA,
+                                                rng.getrandbits(8) | 1, "tick")
+                runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
+                assert OS == 16 or arming_tick(stim, runs) == first + 7, f"{label}: armed"
+                cases.append(DeferCase("long to DATA", label, index, edge, first + 7, adopts,
+                                       firm=True, placed=(first, 0, 7)))
+    stim.idle(2 * OS)
+    await results.run(dut, stim, cases, grid, f"{seed}-{grid}")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def deferred_long_start(dut):
+    """cp_rx_long_adopt and cp_rx_start_firm (a long start to DATA), spec
+    2.3, 4.3 ("Deferred start", "Long start") and 4.6: at tick periods of
+    2.0, 2.1, 2.5 and 3.1 clocks, 8N1 frames with data bit 0 high whose
+    7-sample start bit holds a high pulse under two ticks that the filter
+    does not pass before the long start: to START (base 2, armed on tick A
+    + 2), with adopt_i in the cycle W after the arming tick and in the next,
+    on the tick grid phases that put the next tick in the second adoption
+    cycle, in the start cycle, or after the deferral, twice each; to DATA
+    (LONG_TO_DATA, base 7, armed on tick A + 7; only where three tick
+    samples lie under 2P, P 2.1 and 3.1), with adopt_i in its start cycle
+    W and in the next: W is no idle point (idle_o 0), it starts the frame
+    whatever adopt_i. From the clock samples and the tick grid (spec 4.6):
+    the arming tick; on the line without adoptions the start in the cycle
+    after it, placed for A. With the adoptions each frame as sent, and its
+    data, flags, timestamp, gap flag, hit and stop strobe cycle those of
+    the line without them (the DUT's own run of it, checked against the
+    bytes sent too); idle_o as spec 4.3 defers the start, or 0 in W for the
+    start to DATA. Both runs against the model in every cycle, model
+    mismatches reported apart. At 16x, where the filter passes these start
+    bits, the same stimuli with adopt_i from the model's start cycle, as
+    sent and as without the adoptions (data, flags, timestamp)."""
+    rng = random.Random("uart-rx-deferred-long-start")
+    await start(dut)
+    results = DeferResults("deferred long start")
+    for grid, acc_w, baud_inc in DEFER_GRIDS:
+        await deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng,
+                                  "deferred-long-start")
+    results.finish(dut, [("long to START", adopts, "START", where)
+                         for adopts, where in DEFER_PLACES] +
+                   [("long to DATA", adopts, "DATA", "no tick in the deferral")
+                    for adopts in (1, 2)])
+    if OS == 8:
+        dut._log.info("cover: cp_rx_long_adopt, cp_rx_start_firm (a long start to DATA)")
+
+
+# A long start to START placed with a lead of 3 (base 5), its
+# re-qualification on the first tick after W (spec 4.3, "Long start"):
+# low on tick sample A from the first clock after the tick before, high on
+# A + 1 and A + 2 (a high run the edge lock keeps), low from the first
+# clock after A + 2 to the clock before A + 5, a run that turns long after
+# tick A + 4 (spec 4.6), high on A + 5 from its clock: armed on tick A + 5,
+# base 5. The re-qualification on tick A + 6 votes A + 2 .. A + 6: low on A
+# + 6 passes it (then low through A + 7, data bits from A + 8), high fails
+# it (a false start; the line stays high). Neither this vote nor that of
+# the flip five ticks late is ever a bare run of the newest three (spec
+# 4.3): here three low votes A + 4 .. A + 6 after a high clock, or three
+# high ones after A + 2 and A + 3 low, leave no low run long by tick A + 5;
+# there the flip on E needs E - 2 .. E low.
+REQUAL_LONG_PASS = [(0, 1, "early"), (1, 2, "early"), (0, 2, "early"), (1, 1, "tick"),
+                    (0, 2, "early")]
+REQUAL_LONG_FAIL = [(0, 1, "early"), (1, 2, "early"), (0, 2, "early"), (1, 3 * OS, "tick")]
+# A start on a line still low right after a false start, placed with a
+# lead of 3, its re-qualification a vote left to the next clock sample
+# (spec 4.3, "Sampling at OVERSAMPLE = 8"), as long_shape builds it: low on
+# tick sample A from its clock, high on A + 1, low on A + 2 and A + 3, high
+# on A + 4 (each from the first clock after the tick before), low on A + 5
+# and A + 6 from A + 5's clock, high on A + 7 .. A + 9 from A + 7's clock;
+# no low run long (spec 4.6). The filter flips on A + 6: a start with est 4
+# (lead 2) whose re-qualification on A + 8 reads high (votes 1, 0, 0, 1,
+# 1), a false start; the line is still low in the next cycle, W, which
+# starts again for the start edge eight ticks back (the ages read capped at
+# seven: est 5, lead 3). Its re-qualification on A + 9 votes 0, 0, 1, 1, 1
+# after a low clock before A + 7: a bare run of the newest three, settled by
+# the clock after A + 9: low (then low through A + 10, data bits from A +
+# 11) straight to DATA, high a false start in the next cycle.
+REQUAL_LATE = [(0, 1, "tick"), (1, 1, "early"), (0, 2, "early"), (1, 1, "early"), (0, 2, "tick")]
+REQUAL_LATE_PASS = REQUAL_LATE + [(1, 3, "tick"), (0, 1, "early")]
+REQUAL_LATE_FAIL = REQUAL_LATE + [(1, 3 * OS, "tick")]
+
+
+async def deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
+    """The cases of deferred_requal_in_hunt on one tick grid."""
+    period = grid_period(acc_w, baud_inc)
+    stim = defer_stimulus(rng, acc_w, baud_inc)
+    cases = []
+
+    def five_late_fits(a):
+        # the pulse under 2P, the low run before it not long (no long start
+        # before the flip on tick A + 7)
+        begin, end = pulse_span(stim, a, FLIP_FIVE_LATE_PULSE)
+        return end - begin - 1 < 2 * period and \
+            not run_is_long(stim, stim._tick(a), stim._tick(a + 2))
+
+    def long_fits(a):
+        n = long_from(stim, stim._tick(a + 2) + 1, stim._tick(a + 5) - 1)
+        return n is not None and n > stim._tick(a + 4)
+
+    for repeat in range(2):
+        for adopts, gap in defer_categories(period):
+            what = "high pulse from the clock after start sample 2 through sample 4 (the flip " \
+                   "five ticks late, lead 3)"
+            label = defer_label(grid, what, adopts, gap) + f" #{repeat}"
+            if defer_place(stim, lambda a: gap_at(stim, a + 7) == gap and five_late_fits(a),
+                           label, results.unreachable):
+                index, edge, first = defer_filter_frame(stim, rng.getrandbits(8),
+                                                        FLIP_FIVE_LATE_PULSE, on_tick=True)
+                cases.append(DeferCase("five late", label, index, edge, first + 7, adopts,
+                                       requal=first + 8, placed=(first, 2, 5)))
+            for fails in (False, True):
+                what = f"long start with base 5 (lead 3), its re-qualification " \
+                       f"{'high' if fails else 'low'}"
+                label = defer_label(grid, what, adopts, gap) + f" #{repeat}"
+                if OS == 16 and not fails:
+                    # at 16x the filter passes only the last low run of this
+                    # start bit, which places no frame as sent
+                    results.unreachable.append(label)
+                    continue
+                if not defer_place(stim, lambda a: gap_at(stim, a + 5) == gap and long_fits(a),
+                                   label, results.unreachable):
+                    continue
+                index, edge, first = long_shape(stim, period, REQUAL_LONG_FAIL if fails
+                                                else REQUAL_LONG_PASS,
+                                                None if fails else rng.getrandbits(8))
+                runs = low_runs(stim, edge, stim.ticks[first + 6])
+                assert OS == 16 or arming_tick(stim, runs) == first + 5, f"{label}: armed"
+                cases.append(DeferCase("base 5 " + ("high" if fails else "low"), label, index,
+                                       edge, first + 5, adopts, requal=first + 6, fails=fails,
+                                       placed=None if fails else (first, 0, 5)))
+            for fails in (False, True):
+                what = f"a start right after a false start (lead 3), its re-qualification " \
+                       f"left to the next clock sample, {'high' if fails else 'low'}"
+                label = defer_label(grid, what, adopts, gap) + f" #{repeat}"
+                if OS == 16 and not fails:
+                    # at 16x the filter's flip on A + 6 places no frame as sent
+                    results.unreachable.append(label)
+                    continue
+                if not defer_place(stim, lambda a: gap_at(stim, a + 8) == gap, label,
+                                   results.unreachable):
+                    continue
+                index, edge, first = long_shape(stim, period, REQUAL_LATE_FAIL if fails
+                                                else REQUAL_LATE_PASS,
+                                                None if fails else rng.getrandbits(8))
+                cases.append(DeferCase("late " + ("high" if fails else "low"), label, index,
+                                       edge, first + 8, adopts, requal=first + 9, fails=fails,
+                                       late=True))
+    stim.idle(2 * OS)
+    await results.run(dut, stim, cases, grid, f"{seed}-{grid}")
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def deferred_requal_in_hunt(dut):
+    """cp_rx_defer_tick (a re-qualification in HUNT, passed and failed) and
+    cp_rx_start_firm (a deferred re-qualification), spec 2.3 and 4.3 (HUNT,
+    "Deferred start"): at tick periods of 2.0, 2.1, 2.5 and 3.1 clocks,
+    starts placed with a lead of 3, whose re-qualification comes on the
+    first tick after W, with adopt_i in W and in the next cycle, on the
+    tick grid phases that put that tick in the second adoption cycle (the
+    re-qualification is taken there, adopt_i changes nothing), in the
+    start cycle after one or two adoption cycles, or after the deferral:
+    the filter's flip five ticks late (FLIP_FIVE_LATE_PULSE: est 5, the
+    samples two ticks after A; where the low run before the pulse is not
+    long), re-qualified low; a long start with base 5 (REQUAL_LONG_PASS,
+    REQUAL_LONG_FAIL) re-qualified low (straight to DATA) or high (a false
+    start, no frame); a start on a line still low right after a false
+    start (REQUAL_LATE), its re-qualification a vote left to the next
+    clock sample, settled low (straight to DATA) or high (a false start in
+    the next cycle); twice each. Inside the deferral the re-qualification
+    cycle is no idle point (idle_o 0 there, whatever it reads); straight
+    to DATA from it, or HUNT after it (after the next cycle for a vote left
+    to it) on a false start. On the line without adoptions, from the
+    inputs: the start in the cycle after its flip's, arming or false
+    start's tick, placed where spec 4.3 places it (but for a start right
+    after a false start), or the false start; for REQUAL_LATE the votes
+    meant.
+    With them: each frame as sent, its data, flags, timestamp, gap flag,
+    hit and stop strobe cycle those of the line without them (the DUT's own
+    run, checked against the bytes sent too), no frame from a false start.
+    Both runs against the model in every cycle, model mismatches reported
+    apart. At 16x the five-late frames and the shapes re-qualified high
+    (nothing starts there), adopt_i from the model's start cycle, as sent
+    and as without the adoptions (data, flags, timestamp)."""
+    rng = random.Random("uart-rx-deferred-requal-in-hunt")
+    await start(dut)
+    results = DeferResults("deferred re-qualification in HUNT")
+    for grid, acc_w, baud_inc in DEFER_GRIDS:
+        await deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng,
+                                    "deferred-requal-in-hunt")
+    results.finish(dut, [(kind, adopts, how, where) for kind, how in (
+        ("five late", "DATA"), ("base 5 low", "DATA"), ("base 5 high", "false"),
+        ("late low", "DATA"), ("late high", "late false"))
+        for adopts, where in DEFER_REQUAL_PLACES])
+    if OS == 8:
+        dut._log.info("cover: cp_rx_defer_tick (a re-qualification in HUNT), cp_rx_start_firm "
+                      "(a deferred re-qualification)")
