@@ -33,6 +33,8 @@ BUILD = {
         {"name": "t3_seven_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_seven_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_seven_os8_c", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_seven_stop_os8_a", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
+        {"name": "t3_seven_stop_os8_b", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
         {"name": "t3_idle_os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}},
     ],
     "timeout_s": 1500,
@@ -2611,6 +2613,247 @@ async def t3_seven_sweep_2p6_os8(dut):
     """cp_rx_long_start: T3 at 8x, tick period 2.6 clocks: the seven-sample
     sweep, pulses of 1..6 clock samples (t3_seven_sweep)."""
     await t3_seven_sweep(dut, 2.6, "channel-rx-t3-seven-2p6-os8")
+
+
+# ---- T3 at 8x, a seven-sample start bit behind a stop-bit pulse (spec 4.3 "Long start", 4.4)
+# The seven-sample sweep's start bits and pulses (t3_seven_combos), each right
+# behind a clean frame whose last stop bit carries a low pulse under two ticks:
+# 1..floor(2P) clock samples, from any clock of the stop bit's last three tick
+# periods, ending one clean clock before the start edge B behind it. The
+# pulse's edge loads the start-edge register and locks it; unless the high run
+# from the pulse's end to B releases the lock (spec 4.4), the pulse's edge is
+# the frame's start edge and timestamp, while its samples must still follow B
+# (spec 4.3, the first and second rows of the table of Y). Under three clocks a
+# tick period can leave only the low run after a pulse on the start bit's third
+# to fifth tick samples long (spec 4.6): with data bit 0 high that frame starts
+# on the long start after tick B + 7.
+
+
+def t3_lock_released(grid, high_from, low_at):
+    """Spec 4.4: whether a high run of the synchronized line from cycle
+    ``high_from`` to the cycle before ``low_at`` releases the edge lock:
+    three of its tick samples and one clock sample more, before the first or
+    after the third."""
+    ticks = [cycle for cycle in grid.at_or_after(high_from, 3) if cycle < low_at]
+    return len(ticks) == 3 and (ticks[0] > high_from or ticks[2] + 1 < low_at)
+
+
+def t3_stop_tail_pulses(period):
+    """The low pulses on a last stop bit, as (clocks from the pulse's first
+    clock sample to the start edge behind the stop bit, clock samples): every
+    first clock within the stop bit's last three tick periods, every length
+    1..floor(2P) that ends one clean clock before that edge."""
+    return [(before, length) for before in range(2, math.floor(3 * period) + 1)
+            for length in range(1, min(math.floor(2 * period), before - 1) + 1)]
+
+
+async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
+    """8N1 frames at the nominal rate (tick period ``tick`` clocks, idle_gap
+    1, the framing and break triggers on), in triples after an idle gap of
+    T3_START_GAP_BITS bit times: a clean frame whose last stop bit carries a
+    low pulse (t3_stop_tail_pulses: every placement), right behind it a
+    frame with a start bit of seven tick samples and its high pulse (every
+    combination of the seven-sample sweep, t3_seven_combos), data bit 0
+    high and low, and a clean frame right behind that. Against the bytes
+    sent: each frame gives one record, with its data, no parity error,
+    framing error, break or trigger, the gap flag 1 for the first frame of a
+    triple and 0 for the two right behind, and the timestamp of spec 4.4
+    derived from the synchronized line (t3_lock_released): for the frame
+    behind the stop pulse the pulse's edge where the high run from the
+    pulse's end to the frame's own edge leaves the edge lock set, else its
+    own edge; for the others their own edge (ts one more than the cycle in
+    which the synchronized line first shows it, in this harness). Then every
+    frame and hit against the model; a difference from the model is
+    reported apart from those from the bytes sent, and fails the test too.
+    With ``late_long_start`` the tick pattern must give a start bit whose
+    low run before a pulse on exactly its third to fifth tick samples is not
+    long (spec 4.6), with data bit 0 high, behind a stop pulse whose edge is
+    its timestamp: the long start after tick B + 7 (spec 4.3, "Which edge Y
+    is")."""
+    rng = random.Random(seed)
+    increment = t3_increment(tick)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
+                                                   trig_break_en=1, idle_gap=1)
+    limit = math.ceil(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    places = t3_seven_places(grid, earliest, period)
+    combos = t3_seven_combos(places, limit)
+    tails = t3_stop_tail_pulses(period)
+    expected, starts, described = [], [], []
+    by_bit0 = {}                # data bit 0 of the seven-sample frame -> triples
+    by_edge = {}                # (data bit 0, start edge of the timestamp) -> frames
+    exact = short_run = late_long = 0
+    for combo in combos:
+        place, _, _, offset, length = combo
+        for bit0 in (1, 0):
+            for before, tail_length in tails:
+                lead_ps = t3_lead_time(bench, grid, earliest, place, bit_ps, rng)
+                lead_times, lead_sync = t3_edges(bench, lead_ps, bit_ps, 10)
+                seven_times, seven_sync = t3_edges(bench, lead_times[10], bit_ps, 10)
+                behind_times, behind_sync = t3_edges(bench, seven_times[10], bit_ps, 10)
+                edge = seven_sync[0]
+                assert lead_sync[10] == edge and \
+                    t3_short_place(grid, edge, seven_sync[1] - edge) == place, (combo, edge)
+                lead_data, behind_data = rng.getrandbits(8), rng.getrandbits(8)
+                data = rng.getrandbits(8) & 0xFE | bit0
+                lead_bits = t3_bits(lead_data)
+                # The stop pulse's edge loads the register: the high run
+                # before it, from the end of the lead frame's last 0 bit,
+                # has released the lock. That run also passed the filter, which
+                # a pulse under two ticks never flips back (spec 4.2), so no
+                # completion here sets the filter and clears the lock (spec 4.3,
+                # STOP1): the high runs alone decide the timestamp.
+                tail = (edge - before, tail_length)
+                high_from = lead_sync[max(k for k, level in enumerate(lead_bits) if not level) + 1]
+                assert lead_sync[9] < tail[0] and t3_lock_released(grid, high_from, tail[0]), \
+                    (combo, tail, lead_sync[9:])
+                first = edge + offset
+                ticks = t3_bit_samples(grid, seven_sync, 0)
+                covered = tuple(k for k, cycle in enumerate(ticks)
+                                if first <= cycle < first + length)
+                # Under two ticks: three tick samples only from the first's clock to the third's.
+                assert len(covered) < 3 or (ticks[covered[0]] == first and
+                                            ticks[covered[2]] == first + length - 1), (combo, ticks)
+                assert first + length + 1 <= seven_sync[1], (combo, seven_sync[:2])
+                low_from = first + length if first == edge else edge
+                # A high pulse under two ticks never releases the lock.
+                assert first == edge or not t3_lock_released(grid, first, first + length), combo
+                pulse_edge = not t3_lock_released(grid, sum(tail), low_from)
+                await t3_drive(bench, zip(lead_times, lead_bits), [tail])
+                await t3_drive(bench, zip(seven_times, t3_bits(data)), [(first, length)])
+                await t3_drive(bench, zip(behind_times, t3_bits(behind_data)), [])
+                # ts_i holds cycle + 1 in this harness (tb_ot_channel).
+                expected += [(lead_data, 0, 0, 0, 0, 1, lead_sync[0] + 1),
+                             (data, 0, 0, 0, 0, 0, (tail[0] if pulse_edge else low_from) + 1),
+                             (behind_data, 0, 0, 0, 0, 0, behind_sync[0] + 1)]
+                starts += [lead_sync[0], edge, behind_sync[0]]
+                case = (covered, bit0, "pulse edge" if pulse_edge else "own edge")
+                described += [("stop pulse", tail, case), ("seven", combo[1:], case),
+                              ("behind", None, case)]
+                by_bit0[bit0] = by_bit0.get(bit0, 0) + 1
+                by_edge[case[1:]] = by_edge.get(case[1:], 0) + 1
+                if covered == (2, 3, 4):
+                    exact += 1
+                    if not t3_run_is_long(increment, edge, first - 1):
+                        short_run += 1
+                        late_long += bit0 == 1 and pulse_edge
+                earliest = behind_sync[10] + gap
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    wrong = [index for index, got in enumerate(received)
+             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
+    wrong_by = {}
+    for index in wrong:
+        key = (described[index][0],) + described[index][2]
+        wrong_by[key] = wrong_by.get(key, 0) + 1
+    label = f"T3 seven-sample start bit behind a stop-bit pulse {OS}x, P {period:.3f}"
+    dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples; %d "
+                  "combinations of the seven-sample sweep, pulses of 1..%d clock samples; %d low "
+                  "stop-bit pulses (clocks before the start edge 2..%d, 1..%d clock samples); %d "
+                  "triples, %d frames; triples by data bit 0: %s; frames behind a stop pulse by "
+                  "(data bit 0, timestamp): %s; %d pulses on exactly the third to fifth tick "
+                  "samples, %d of them with the low run before the pulse not long (spec 4.6), %d "
+                  "of those with data bit 0 high behind a stop pulse whose edge is the timestamp; "
+                  "%d records, %d frames not as sent (data, flags, gap flag or timestamp) by "
+                  "(frame, tick samples covered, data bit 0, timestamp): %s", label, len(places),
+                  OS - 1, len(combos), limit, len(tails), math.floor(3 * period),
+                  math.floor(2 * period), len(expected) // 3, len(expected),
+                  dict(sorted(by_bit0.items())), dict(sorted(by_edge.items())), exact,
+                  short_run, late_long, len(bench.frames), len(wrong),
+                  dict(sorted(wrong_by.items())))
+    for index in [index for index in wrong if index - 1 not in wrong][:6]:
+        triple = index - index % 3
+        near = [(cycle, t3_record_fields(frame)) for cycle, frame in bench.frames
+                if starts[triple] <= cycle < (starts + [math.inf] * 4)[triple + 4]]
+        dut._log.warning("%s: frame %d (%s %s, %s), sync_i start edges of the triple in cycles "
+                         "%s, sent (data, parity, framing, break, trigger, gap, ts) %s; records "
+                         "(valid from cycle, fields) up to the next triple's first frame's end: "
+                         "%s", label, index, *described[index], starts[triple:triple + 3],
+                         expected[index], near)
+    assert places, f"{label}: no start bit of {OS - 1} tick samples in the tick pattern"
+    assert exact, f"{label}: no pulse on exactly the third to fifth tick samples"
+    assert all(by_edge.get((bit0, "pulse edge")) for bit0 in (1, 0)), \
+        f"{label}: no stop pulse's edge as a timestamp: {by_edge}"
+    if late_long_start:
+        assert late_long, (f"{label}: no pulse on the third to fifth tick samples after a low "
+                           f"run that is not long, data bit 0 high, behind a stop pulse's edge")
+    model_error = None
+    try:
+        bench.check(label)
+    except Exception as error:          # reported apart, raised below
+        model_error = error
+        dut._log.warning("%s: the design differs from the model (first difference): %s", label,
+                         error)
+        t3_model_differences(bench, label)
+    assert len(bench.frames) == len(expected), \
+        f"{label}: {len(bench.frames)} records for {len(expected)} frames sent"
+    assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
+    if model_error is not None:
+        raise model_error
+    long_by = {}
+    for _, base, state in bench.model_long_starts:
+        key = (base, STATE_NAMES[state])
+        long_by[key] = long_by.get(key, 0) + 1
+    dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
+                  "state): %s; frame completions that set the filter: %d", label, len(expected),
+                  dict(sorted(long_by.items())), len(bench.model_set_cycles))
+    assert bench.model_long_starts, f"{label}: no long start"
+
+
+def t3_model_differences(bench, label):
+    """Logs how many records differ from the model's frames (by the cycle
+    in which each becomes valid and its fields) in either direction."""
+    model = RxModel(OS, ACC_W_PARAM)
+    model.pending = list(bench.model.pending)
+    frames = model.run(bench.transitions(), bench.cycle_now(), ts_of=lambda c: c + 1)
+    want = {(frame.done_cycle + 1, (frame.data, frame.parity_err, frame.framing_err, frame.brk,
+                                    frame.trigger, frame.gap, frame.ts)) for frame in frames}
+    seen = {(cycle, t3_record_fields(frame)) for cycle, frame in bench.frames}
+    bench.dut._log.warning("%s: %d records, the model %d frames; %d records the model does not "
+                           "give, first %s; %d model frames the design does not give, first %s",
+                           label, len(seen), len(want), len(seen - want),
+                           sorted(seen - want)[:3], len(want - seen), sorted(want - seen)[:3])
+
+
+# The seven-sample start bits behind a stop-bit pulse at tick periods under
+# three clocks, ACC_W 32: at 2.05 and 2.1 the low run before a pulse on the
+# start bit's third to fifth tick samples can be short of two ticks (the
+# long start comes after tick B + 7), at 2.2 and 2.6 it is long.
+
+
+@only("t3_seven_stop_os8_a", timeout_time=400, timeout_unit="ms")
+async def t3_seven_stop_sweep_2p05_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.05 clocks (baud_inc
+    round(2^32 / 2.05)): every seven-sample start bit and pulse of 1..5
+    clock samples, right behind a frame with a low pulse of 1..4 clock
+    samples on its last stop bit at every placement, data bit 0 high and
+    low, a clean frame right behind each (t3_seven_stop_sweep)."""
+    await t3_seven_stop_sweep(dut, 2.05, "channel-rx-t3-seven-stop-2p05-os8", late_long_start=True)
+
+
+@only("t3_seven_stop_os8_a", timeout_time=400, timeout_unit="ms")
+async def t3_seven_stop_sweep_2p1_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.1 clocks: as at 2.05
+    (t3_seven_stop_sweep)."""
+    await t3_seven_stop_sweep(dut, 2.1, "channel-rx-t3-seven-stop-2p1-os8", late_long_start=True)
+
+
+@only("t3_seven_stop_os8_b", timeout_time=200, timeout_unit="ms")
+async def t3_seven_stop_sweep_2p2_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.2 clocks: as at 2.05, the
+    low run before a pulse on the third to fifth tick samples long
+    (t3_seven_stop_sweep)."""
+    await t3_seven_stop_sweep(dut, 2.2, "channel-rx-t3-seven-stop-2p2-os8")
+
+
+@only("t3_seven_stop_os8_b", timeout_time=400, timeout_unit="ms")
+async def t3_seven_stop_sweep_2p6_os8(dut):
+    """cp_rx_long_start: T3 at 8x, tick period 2.6 clocks: as at 2.2, pulses
+    of 1..6 clock samples in the start bit, 1..5 on the stop bit
+    (t3_seven_stop_sweep)."""
+    await t3_seven_stop_sweep(dut, 2.6, "channel-rx-t3-seven-stop-2p6-os8")
 
 
 # ------------- T3 at 8x, low pulses on an idle line three tick samples apart
