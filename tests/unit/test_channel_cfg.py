@@ -14,24 +14,27 @@ BUILD = {
     "variants": [{"name": "os16", "parameters": {"OVERSAMPLE": 16}},
                  {"name": "os8", "parameters": {"OVERSAMPLE": 8}},
                  {"name": "acc_w32", "parameters": {"OVERSAMPLE": 16, "ACC_W": 32}},
-                 {"name": "acc_w16", "parameters": {"OVERSAMPLE": 16, "ACC_W": 16}}],
-    "timeout_s": 300,
+                 {"name": "acc_w16", "parameters": {"OVERSAMPLE": 16, "ACC_W": 16}},
+                 {"name": "adopt_diff_os8", "parameters": {"OVERSAMPLE": 8, "ACC_W": 32}}],
+    "timeout_s": 600,
 }
 
 import ast
+import bisect
 import copy
+import math
 import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import FallingEdge, RisingEdge, Timer, ValueChange, with_timeout
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange, with_timeout
 from cocotbext.uart import UartSource
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, baud_inc_for
 from model.rx_model import (BREAK_WAIT, HUNT, LINE_WAIT, FrameRegister, RxModel,
-                            inflight_cycles, ts_clear_window)
+                            inflight_cycles, tick_cycles, ts_clear_window)
 from model.trig_model import channel_hits, clamp_ch_cfg
 
 CLK_NS = 20
@@ -1059,3 +1062,309 @@ async def test_start_right_after_enable(dut):
         dut._log.info("cover: cp_rx_negative_lead")
     else:
         assert [cycle for cycle, _ in starts] == [22], f"HUNT->START cycles {starts}"
+
+
+# ------------------------------------ adoption against no adoption, at 8x
+# One run of a line without applies and one of the same line with changing
+# applies: at OVERSAMPLE 8 a start that a changing adoption defers is placed
+# in its adoption cycle and its ticks are counted on (spec 2.3, 4.3 HUNT,
+# "Deferred start"), so the two runs give the same records, and both give
+# the bytes sent (target 3 at 8x: one pulse under two ticks per frame).
+VARIANT = os.environ.get("OT_TEST_VARIANT", "os16")
+ADOPT_DIFF_VARIANT = "adopt_diff_os8"
+# Tick periods in clocks: two (the shortest at which target 3 holds at 8x,
+# spec 3), 2.1 to 3.1, at which the cycle after one, two or three adoption
+# cycles holds a tick at changing phases, and 8.02, where it never does.
+ADOPT_DIFF_PERIODS = (2.0, 2.1, 2.5, 3.1, 8.02)
+ADOPT_DIFF_FRAMES = 2000
+# Idle gaps are sent under 1.2 bit times or over 4, so that with idle_gap 2
+# each frame's gap flag follows from the line alone.
+ADOPT_DIFF_IDLE_GAP = 2
+ADOPT_DIFF_APPLY_BASE = 2       # the cycle of the first apply: enable and rate
+
+
+def registered_in(*variants, **kwargs):
+    """Register the test in the named variants only."""
+    def wrap(function):
+        return cocotb.test(**kwargs)(function) if VARIANT in variants else function
+    return wrap
+
+
+class AdoptDiffPlan:
+    """One tick period's line and applies, in ps and cycles after edge 0 (the
+    first rising edge after reset release): ``count`` random 8N1 frames, each
+    with one inverting pulse of 1 to ceil(2P) clock samples (a pulse under
+    two ticks, spec 4.2) strictly inside its start bit or one data bit, idle
+    gaps of none, under 1.2 or over 4 bit times; and the applies of the run
+    that has them, in runs of one, two or three consecutive cycles,
+    concentrated on the cycles around each frame's start."""
+
+    CLK_PS = CLK_NS * 1000
+
+    def __init__(self, period, count, seed):
+        rng = random.Random(seed)
+        self.period = period
+        self.baud_inc = round((1 << ACC_W) / period)
+        tick_period = (1 << ACC_W) / self.baud_inc
+        bit_ps = OVERSAMPLE * tick_period * self.CLK_PS
+        limit = math.ceil(2 * tick_period)
+        self.events = []        # (ps after edge 0, rx_i level)
+        self.frames = []        # the bytes sent and what their records must hold
+        start_ps = self.off_clock(6 * bit_ps + rng.randint(0, self.CLK_PS))
+        gap_before = 1          # the idle line after reset is long
+        for index in range(count):
+            data = rng.getrandbits(8)
+            levels = [0] + [(data >> k) & 1 for k in range(8)] + [1]
+            edges = [self.off_clock(start_ps + m * bit_ps) for m in range(11)]
+            sync = [self.cycle_of(t) + 1 for t in edges]
+            self.events += list(zip(edges[:10], levels))
+            position = 0 if rng.random() < 0.5 else rng.randint(1, 8)
+            length = rng.randint(1, limit)
+            # a clean clock sample after the bit's edge and before the next
+            first = rng.randint(sync[position] + 1, sync[position + 1] - length - 1)
+            for cycle, level in ((first, 1 - levels[position]),
+                                 (first + length, levels[position])):
+                # sampled first by the rising edge of the cycle before
+                self.events.append(((cycle - 1) * self.CLK_PS - self.CLK_PS // 2, level))
+            # sync_i falls in the cycle after rx_i is sampled low; ts_i is cycle + 1
+            expected = Frame(ts=sync[0] + 1, data=data, trigger=1, gap=gap_before)
+            self.frames.append(dict(data=data, sync_edge=sync[0], expected=expected,
+                                    pulse=(position, first, length)))
+            roll = rng.random()
+            if roll < 0.35:
+                gap_bits, gap_before = 0.0, 0
+            elif roll < 0.7:
+                gap_bits, gap_before = rng.uniform(0.0, 1.2), 0
+            else:
+                gap_bits, gap_before = rng.uniform(4.0, 6.0), 1
+            start_ps = self.off_clock(edges[10] + gap_bits * bit_ps)
+        self.events.sort()
+        self.end_cycle = self.cycle_of(start_ps) + round(4 * OVERSAMPLE * tick_period)
+        # Applies, in runs of one to three (adoption cycles s .. s + n - 1):
+        # mostly such that one of them is the cycle after the start edge's
+        # third to ninth tick, where a start is due (the filter's flip on a
+        # clean line, later behind a pulse in the start bit or for a long
+        # start, spec 4.2, 4.3); else from two ticks before the start edge
+        # to eleven after it, and sometimes anywhere in the frame. The ticks
+        # are the generator's (spec 3), its increment from the cycle after
+        # the enabling adoption.
+        ticks = tick_cycles([(ADOPT_DIFF_APPLY_BASE + 2, self.baud_inc)], self.end_cycle,
+                            acc_w=ACC_W)
+        apply_cycles = set()
+        spans = [f["sync_edge"] for f in self.frames] + [self.end_cycle]
+        for index, frame in enumerate(self.frames):
+            edge = frame["sync_edge"]
+            first_tick = bisect.bisect_left(ticks, edge)
+            runs = []
+            roll = rng.random()
+            if roll < 0.6:
+                due = ticks[first_tick + rng.randint(2, 8)] + 1
+                length = rng.randint(1, 3)
+                runs.append((due - rng.randint(0, length - 1), length))
+            elif roll < 0.9:
+                runs.append((rng.randint(edge - round(2 * tick_period),
+                                         edge + round(11 * tick_period)), rng.randint(1, 3)))
+            if rng.random() < 0.2:
+                runs.append((rng.randint(edge, spans[index + 1] - 1), rng.randint(1, 3)))
+            for adopt, length in runs:
+                apply_cycles.update(range(adopt - 1, adopt - 1 + length))
+        self.apply_cycles = sorted(apply_cycles)
+
+    def cfg(self, pat_byte):
+        """The settings of both runs, but for the pattern byte: mask 0, so
+        every frame matches whatever the byte (spec 5.1)."""
+        return ch_cfg(baud_inc=self.baud_inc, idle_gap=ADOPT_DIFF_IDLE_GAP, pat_len=1,
+                      pat_byte=[pat_byte, 0, 0, 0], pat_mask=[0, 0, 0, 0])
+
+    def applies(self, with_changes):
+        """(cycle, cfg) of every apply of a run: the first one enables the
+        channel; the others change the pattern byte each time."""
+        out = [(ADOPT_DIFF_APPLY_BASE, self.cfg(0))]
+        if with_changes:
+            out += [(cycle, self.cfg(1 + index % 255))
+                    for index, cycle in enumerate(self.apply_cycles)]
+        return out
+
+    def cycle_of(self, time_ps):
+        """The cycle whose rising edge first samples a change made at time_ps."""
+        return -(-int(time_ps) // self.CLK_PS)
+
+    def off_clock(self, time_ps):
+        """At least 1 ns clear of every clock edge: the pulses change on the
+        falling edges."""
+        time_ps = int(round(time_ps))
+        half = self.CLK_PS // 2
+        into = time_ps % half
+        if into < 1000:
+            time_ps += 1000 - into
+        elif into > half - 1000:
+            time_ps += half + 1000 - into
+        return time_ps
+
+
+class AdoptDiffRun:
+    """One run of a plan from a reset: the line, pend_i / pend_cfg_i as
+    ot_cfg_shadow drives them (an apply in cycle a sets the flag from a + 1,
+    an adoption without an apply in its cycle clears it), every adopt_o and
+    every record (frame_ready_i high: the packer takes each at once)."""
+
+    def __init__(self, dut, plan, with_changes):
+        self.dut, self.plan = dut, plan
+        self.applies = dict(plan.applies(with_changes))
+        self.adopts, self.records, self.errors = [], [], []
+
+    def now_ps(self):
+        return round(get_sim_time("ps"))
+
+    def cycle_now(self):
+        return (self.now_ps() - self.edge0_ps) // AdoptDiffPlan.CLK_PS
+
+    async def run(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        dut.rx_i.value = 1
+        dut.pend_i.value = 0
+        dut.pend_cfg_i.value = ChCfg().pack()
+        dut.ts_clear_i.value = 0
+        dut.capture_i.value = 0
+        dut.fire_i.value = 1
+        dut.frame_ready_i.value = 1
+        for _ in range(RESET_CYCLES):
+            await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.edge0_ps = self.now_ps() + AdoptDiffPlan.CLK_PS // 2
+        tasks = [cocotb.start_soon(self._line()), cocotb.start_soon(self._shadow()),
+                 cocotb.start_soon(self._records())]
+        end_ps = self.edge0_ps + self.plan.end_cycle * AdoptDiffPlan.CLK_PS
+        await Timer(end_ps - self.now_ps(), unit="ps")
+        for task in tasks[:2]:
+            if not task.done():
+                self.errors.append("the line or the applies had not ended by the end of the run")
+            task.cancel()
+        tasks[2].cancel()
+        return self
+
+    async def _line(self):
+        for time_ps, level in self.plan.events:
+            wait = self.edge0_ps + time_ps - self.now_ps()
+            if wait > 0:
+                await Timer(wait, unit="ps")
+            self.dut.rx_i.value = level
+
+    async def _shadow(self):
+        dut, clk_ps = self.dut, AdoptDiffPlan.CLK_PS
+        queue = sorted(self.applies)
+        index, pend, adopted, cycle = 0, False, False, None
+        while index < len(queue) or pend:
+            if not pend:
+                # on to the first cycle of the flag: the rising edge after the apply
+                wait = self.edge0_ps + queue[index] * clk_ps + clk_ps // 2 - self.now_ps()
+                if wait > 0:
+                    await Timer(wait, unit="ps")
+                await RisingEdge(dut.clk_i)
+                cycle = queue[index] + 1
+            else:
+                await RisingEdge(dut.clk_i)
+                cycle += 1
+            if self.cycle_now() != cycle:
+                self.errors.append(f"apply driver in cycle {self.cycle_now()}, expected {cycle}")
+                return
+            if index < len(queue) and queue[index] == cycle - 1:
+                dut.pend_cfg_i.value = self.applies[queue[index]].pack()
+                dut.pend_i.value = 1
+                pend, index = True, index + 1
+            elif adopted:
+                dut.pend_i.value = 0
+                pend = False
+                continue
+            await FallingEdge(dut.clk_i)
+            adopted = bool(int(dut.adopt_o.value))
+            if adopted:
+                self.adopts.append(cycle)
+
+    async def _records(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.frame_valid_o)
+            await ReadOnly()
+            self.records.append((self.cycle_now(), Frame.unpack(int(dut.frame_o.value))))
+
+    def by_frame(self):
+        """(cycle valid, record) of each frame sent: the records stamped from
+        its start edge on sync_i to the next frame's. (A frame placed late by
+        a pulse in its start bit can complete after the next start edge.)"""
+        starts = [frame["sync_edge"] for frame in self.plan.frames]
+        out = [[] for _ in starts]
+        for cycle, record in self.records:
+            out[max(bisect.bisect_right(starts, record.ts - 1) - 1, 0)].append((cycle, record))
+        return out
+
+
+@registered_in(ADOPT_DIFF_VARIANT, timeout_time=900, timeout_unit="sec")
+async def test_adoption_keeps_frames_os8(dut):
+    """Spec 2.3 and 4.3 (HUNT, "Deferred start") at OVERSAMPLE 8, ACC_W 32:
+    for each tick period of ADOPT_DIFF_PERIODS, ADOPT_DIFF_FRAMES random 8N1
+    frames with one pulse under two ticks each, in the start bit or a data
+    bit (AdoptDiffPlan), are sent twice from a reset on the same line: once
+    with the enabling apply alone, once with changing applies (the pattern
+    byte, mask 0) in runs of one to three cycles around the frames' starts.
+    Every record of both runs must be the byte sent, without error flags,
+    with its trigger bit, its gap flag and the timestamp of its own start
+    edge (spec 4.4), and the two runs must give the same records in the same
+    cycles. Reports per period the frames not as sent in each run and the
+    frames that differ between the runs.
+    """
+    assert OVERSAMPLE == 8 and ACC_W == 32, f"variant built at {OVERSAMPLE}x, ACC_W {ACC_W}"
+    Clock(dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
+    failures = []
+    for period in ADOPT_DIFF_PERIODS:
+        plan = AdoptDiffPlan(period, ADOPT_DIFF_FRAMES, f"adoption-keeps-frames-os8-{period}")
+        plain = await AdoptDiffRun(dut, plan, with_changes=False).run()
+        changed = await AdoptDiffRun(dut, plan, with_changes=True).run()
+        label = f"period {period} (baud_inc {plan.baud_inc})"
+        for run in (plain, changed):
+            failures += [f"{label}: {error}" for error in run.errors]
+        want = [[frame["expected"]] for frame in plan.frames]
+        got_plain = [[record for _, record in got] for got in plain.by_frame()]
+        got_changed = [[record for _, record in got] for got in changed.by_frame()]
+        plain_bad = [i for i, got in enumerate(got_plain) if got != want[i]]
+        changed_bad = [i for i, got in enumerate(got_changed) if got != want[i]]
+        differ = [i for i, (a, b) in enumerate(zip(got_plain, got_changed)) if a != b]
+        moved = [i for i, (a, b) in enumerate(zip(plain.by_frame(), changed.by_frame()))
+                 if [c for c, _ in a] != [c for c, _ in b]]
+        changing = [c for c in changed.adopts if c > ADOPT_DIFF_APPLY_BASE + 1]
+        tick_period = (1 << ACC_W) / plan.baud_inc
+        edges = [f["sync_edge"] for f in plan.frames]
+        near = sum(c - edges[bisect.bisect_right(edges, c) - 1] <= 11 * tick_period
+                   for c in changing if c >= edges[0])
+        dut._log.info("%s: %d frames, %d pulses in start bits; %d applies, %d changing "
+                      "adoptions (%d within eleven ticks of a start edge); not as sent: %d "
+                      "without applies, %d with; records that differ between the runs: %d, "
+                      "completed in other cycles: %d", label, len(plan.frames),
+                      sum(f["pulse"][0] == 0 for f in plan.frames), len(plan.apply_cycles),
+                      len(changing), near, len(plain_bad), len(changed_bad), len(differ),
+                      len(moved))
+        for name, bad, got in (("without applies", plain_bad, got_plain),
+                               ("with applies", changed_bad, got_changed)):
+            for i in bad[:3]:
+                frame = plan.frames[i]
+                dut._log.warning("%s, %s: frame %d sent %#04x (start edge on sync_i in cycle "
+                                 "%d, pulse (bit position, first cycle, samples) %s): records "
+                                 "%s, expected %s", label, name, i, frame["data"],
+                                 frame["sync_edge"], frame["pulse"], got[i], frame["expected"])
+        for i in differ[:3]:
+            frame = plan.frames[i]
+            window = [c for c in changing if frame["sync_edge"] - 20 <= c
+                      <= frame["sync_edge"] + 12 * tick_period]
+            dut._log.warning("%s: frame %d differs between the runs: %s without applies, %s "
+                             "with (changing adoptions in cycles %s; start edge on sync_i in "
+                             "cycle %d, pulse %s)", label, i, got_plain[i], got_changed[i],
+                             window, frame["sync_edge"], frame["pulse"])
+        if plain.adopts != [ADOPT_DIFF_APPLY_BASE + 1]:
+            failures.append(f"{label}: adoptions without applies in cycles {plain.adopts[:4]}")
+        if plain_bad or changed_bad or differ or moved:
+            failures.append(f"{label}: {len(plain_bad)} and {len(changed_bad)} frames not as "
+                            f"sent, {len(differ)} records and {len(moved)} completion cycles "
+                            f"differ between the runs")
+    assert not failures, "; ".join(failures)
