@@ -1,13 +1,8 @@
-"""Target 3 at OVERSAMPLE 8 at the top level, in fixed cases: a low pulse under two ticks in a
-last stop bit of seven tick samples after a 0 bit, 0xA5 right behind (8.020 and 9.44 clocks a
-tick); a high pulse under two ticks early in a start bit (3.3 and 9.44 clocks a tick); one on
-exactly the third to fifth tick samples of a start bit of seven, with data bit 0 high, which the
-glitch filter never passes and the long start of the spec's section 4.3 starts (0xBF and 0x8D at
-8.020, 0x75 at 9.44 clocks a tick); and low pulses of 17 clock samples on an idle line at 8.020,
-under the two tick periods of the low-run measure (section 4.6), alone and less than three ticks
-before a frame. Lines bit-banged per cycle; tick samples against the grid the settings give from
-the arm; records against the bytes sent and their start edges, trig_o and memory against the
-models.
+"""Target 3 at OVERSAMPLE 8 at the top level, in fixed cases: low pulses under two ticks in a
+stop bit, on an idle line and before a start edge; high pulses in start bits, also on the third
+to fifth of seven tick samples (the long start, spec 4.3); starts deferred by adoptions. Lines
+bit-banged per cycle; tick samples against the settings' grid; records against the bytes sent
+and their start edges, trig_o against the timing table, memory and trig_o against the models.
 """
 BUILD = {
     "toplevel": "tb_odeon_trig",
@@ -20,11 +15,12 @@ BUILD = {
 }
 
 import math
+from dataclasses import replace
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge
 
-from model.ot_types import Record
+from model.ot_types import Record, pack_cfg
 from probe_bench import ProbeBench, rec_str
 from top_bench import ACC_W, OVERSAMPLE, TRIG_DELAY_AFTER_STOP_TICK as TRIG_DELAY
 from test_top_start_edge import CycleDriver, on_whole_ns
@@ -489,3 +485,313 @@ async def t3_os8_idle_pulse_then_8d_8p020(dut):
     pulse less than three ticks before the start edge makes the start edge), a hit, no flag;
     its samples three ticks early, as the estimate places them."""
     await run_case(dut, "idle_pulse_then_8d_8p020")
+
+
+# ----------------------------------------------------------------------------
+# Cases with rx_i given cycle by cycle (each also the line of a sender at the
+# nominal rate with its pulses put in). At 2.1 clocks a tick: 0xA5 and 0x8D
+# back to back, a one-sample low pulse in 0xA5's stop bit and a high pulse on
+# the third to fifth of the seven tick samples of 0x8D's start bit, data bit
+# 0 high. At 2.0 and 3.1 clocks a tick: 0x55 with a low pulse under two ticks
+# in data bit 0, its start held by adoptions that change channel 0's pattern
+# byte 0 (mask 0: every frame still a hit), the first in the cycle after the
+# filter's flip, where the start would come.
+INC_2P1, INC_2P0, INC_3P1 = 2_045_222_522, 2_147_483_648, 1_385_473_321
+
+# Each case: the increment; rx_i's runs [(first cycle, level)] after the
+# initial high, and the sender and pulses that give them; the real start
+# edge (first low cycle) of each byte; the tick samples of a window with
+# their levels; bits [(what, (first, last cycle), its tick samples, the pulse
+# in it, the tick samples the pulse covers)]; the configuration applies
+# [(cycle, channel 0's pattern byte 0)] after the one in cycle -4, and for
+# those the filter's flip (the tick cycle), the adoption cycles and the start
+# cycle; the records (byte, timestamp), each a hit with no flag.
+LINE_CASES = {
+    # The stop-bit pulse's edge (212) is the start edge: the filter had
+    # passed 0xA5's high data bit 7 and stop bit (edge_lock clear), the one
+    # high sample 213 after it clears no lock, so the real edge 214 replaces
+    # nothing (spec 4.4: a low pulse less than three ticks before the real
+    # edge makes the pulse's edge the timestamp). The samples follow the
+    # real edge B, whose first tick samples 215 (spec 4.3, long start after
+    # tick B + 7).
+    "seven_start_behind_stop_pulse_2p1": {
+        "inc": INC_2P1,
+        "frames": [(45.07, [0xA5, 0x8D])],
+        "pulses": [(212, 212, 0), (219, 223, 1)],
+        "runs": [(46, 0), (62, 1), (79, 0), (96, 1), (113, 0), (146, 1), (163, 0), (180, 1),
+                 (212, 0), (213, 1), (214, 0), (219, 1), (224, 0), (230, 1), (247, 0),
+                 (264, 1), (298, 0), (348, 1)],
+        "edges": {0xA5: 46, 0x8D: 214},
+        "window": (209, 232),
+        "ticks": [(209, 1), (211, 1), (213, 1), (215, 0), (217, 0), (219, 1), (221, 1),
+                  (223, 1), (225, 0), (227, 0), (230, 1), (232, 1)],
+        "bits": [("0xA5's stop bit", (197, 213), [198, 200, 202, 204, 206, 209, 211, 213],
+                  (212, 212), []),
+                 ("0x8D's start bit", (214, 229), [215, 217, 219, 221, 223, 225, 227],
+                  (219, 223), [219, 221, 223])],
+        "applies": [],
+        "records": [(0xA5, 46), (0x8D, 212)],
+    },
+    # The filter flips on the tick of 56 (the start bit's third low tick
+    # sample, 54, with the clock before its first, 49, low): the start
+    # would come in 57, where the apply of 56 is adopted. The start, in 58
+    # (a tick), is placed as one in 57: data bit 0 votes tick samples 70..78
+    # (indices 2..6), three high.
+    "start_deferred_by_adoption_2p0": {
+        "inc": INC_2P0,
+        "frames": [(48.38, [0x55])],
+        "pulses": [(72, 75, 0)],
+        "runs": [(49, 0), (65, 1), (72, 0), (76, 1), (81, 0), (97, 1), (113, 0), (129, 1),
+                 (145, 0), (161, 1), (177, 0), (193, 1)],
+        "edges": {0x55: 49},
+        "window": (44, 82),
+        "ticks": [(44, 1), (46, 1), (48, 1), (50, 0), (52, 0), (54, 0), (56, 0), (58, 0),
+                  (60, 0), (62, 0), (64, 0), (66, 1), (68, 1), (70, 1), (72, 0), (74, 0),
+                  (76, 1), (78, 1), (80, 1), (82, 0)],
+        "bits": [("data bit 0", (65, 80), [66, 68, 70, 72, 74, 76, 78, 80], (72, 75),
+                  [72, 74])],
+        "applies": [(56, 0x055)],
+        "flip": 56,
+        "adoptions": [57],
+        "start": 58,
+        "records": [(0x55, 49)],
+    },
+    # The flip on the tick of 85 (tick samples 77, 80, 83 low, and the clock
+    # 76 before them): the start would come in 86. Applies in 85 and 86 give
+    # adoptions in 86 and 87 (in HUNT, no tick in either); the start comes
+    # in 88, a tick.
+    "start_deferred_twice_3p1": {
+        "inc": INC_3P1,
+        "frames": [(74.4, [0x55])],
+        "pulses": [(110, 116, 0)],
+        "runs": [(75, 0), (100, 1), (110, 0), (117, 1), (125, 0), (149, 1), (174, 0), (199, 1),
+                 (224, 0), (249, 1), (273, 0), (298, 1)],
+        "edges": {0x55: 75},
+        "window": (71, 127),
+        "ticks": [(71, 1), (74, 1), (77, 0), (80, 0), (83, 0), (86, 0), (90, 0), (93, 0),
+                  (96, 0), (99, 0), (102, 1), (105, 1), (108, 1), (111, 0), (114, 0),
+                  (117, 1), (121, 1), (124, 1), (127, 0)],
+        "bits": [("data bit 0", (100, 124), [102, 105, 108, 111, 114, 117, 121, 124],
+                  (110, 116), [111, 114])],
+        "applies": [(85, 0x055), (86, 0x000)],
+        "flip": 85,
+        "adoptions": [86, 87],
+        "start": 88,
+        "records": [(0x55, 75)],
+    },
+}
+
+
+async def apply_in_cycles(bench, chans, glb, applies):
+    """cfg_apply_i high in each input cycle of ``applies`` [(cycle, channel
+    0's pattern byte 0)], cfg_i the settings ``chans`` with that byte; high
+    through consecutive such cycles, low in every other."""
+    dut = bench.dut
+    byte_in = dict(applies)
+    while True:
+        await FallingEdge(dut.clk_i)
+        now = bench.cycle_now()
+        if now in byte_in:
+            cfgs = [replace(c) for c in chans]
+            cfgs[0].pat_byte = [byte_in[now], 0, 0, 0]
+            dut.cfg_i.value = pack_cfg(cfgs, glb)
+            dut.cfg_apply_i.value = 1
+            bench.apply_log.append((now, cfgs, replace(glb)))
+        else:
+            dut.cfg_apply_i.value = 0
+            if now > max(byte_in):
+                return
+
+
+async def run_line_case(dut, name):
+    """Channel 0 as in run_case, rx_i as the case lists it, the case's
+    applies. Memory: exactly the case's records, each a hit with no flag;
+    trig_o one clock per frame, TRIG_DELAY after its first stop sample tick
+    as the timing table of spec 4.3 places it for the frame's real start
+    edge; the applies, the flip, the adoption cycles and the start cycle
+    where the case puts them; memory and trig_o against the models."""
+    case = LINE_CASES[name]
+    inc = case["inc"]
+    tick_clocks = (1 << ACC_W) / inc
+    bit_clocks = OVERSAMPLE * tick_clocks
+    end = max(edge for edge, _ in case["runs"]) + 1
+    line = [1] * end
+    level = 1
+    runs = dict(case["runs"])
+    for cycle in range(end):
+        level = runs.get(cycle, level)
+        line[cycle] = level
+    assert line[-1] == 1, f"{name}: the listed rx_i does not end high"
+    # The listed rx_i is a sender's at the nominal rate with the pulses in.
+    sent_end = max(math.ceil(edge + (FRAME_BITS + 1) * bit_clocks)
+                   for edge, _ in edges_of(case["frames"], bit_clocks))
+    sender = sender_line(case["frames"], case["pulses"], bit_clocks, sent_end)
+    assert runs_of(sender) == case["runs"], \
+        f"{name}: the sender's runs {runs_of(sender)}, the case's {case['runs']}"
+    edges = dict(case["edges"])
+    assert [byte for byte, _ in case["records"]] == list(edges)
+    assert {byte: math.ceil(edge) for edge, byte in edges_of(case["frames"], bit_clocks)} \
+        == edges, f"{name}: start edges {edges} are not the sender's"
+
+    bench = ProbeBench(dut, f"top-t3-os8-{name}")
+    await on_whole_ns()
+    await bench.start()
+    glb, inc_from = await configure_channel0(bench, baud_inc=inc, ring=RING)
+    apply_cycle, chans, _ = bench.apply_log[-1]
+    arm_cycle = apply_cycle + ARM_TS - APPLY_TS
+    ts_zero = arm_cycle + 1
+
+    def sample_cycle(stamp):
+        """The bench's cycle of rx_i of timestamp ``stamp``: the cycle that
+        the sampling edge starts."""
+        return ts_zero + stamp + 1
+    if case["applies"]:
+        cocotb.start_soon(apply_in_cycles(bench, chans, glb,
+                                          [(ts_zero + stamp, byte)
+                                           for stamp, byte in case["applies"]]))
+    driver = CycleDriver(bench)
+    driver.set_arm(arm_cycle, 1)
+    for stamp, level in case["runs"]:
+        driver.put("line0_i", sample_cycle(stamp), level)
+    await driver.run()
+    assert bench.arm_log[-1] == (arm_cycle, 1)
+    starts = {byte: sample_cycle(edge) for byte, edge in edges.items()}
+    await ClockCycles(dut.clk_i, round(8 * bit_clocks))
+    end_cycle, meta, _, ticks, first_tick = await drain_and_read_line(bench, inc_from, starts,
+                                                                         baud_inc=inc)
+
+    # The stimulus is the one meant: rx_i cycle by cycle as recorded, the
+    # tick samples of the window (the grid the settings give from the
+    # adoption in cycle -3), the tick samples of each bit named and those its
+    # pulse covers.
+    def rx_at(stamp):
+        return meta.at(sample_cycle(stamp))
+    recorded = [rx_at(stamp) for stamp in range(end)]
+    assert recorded == line, f"{name}: rx_i as recorded differs from the case's in cycles " \
+        f"{[c for c, (r, s) in enumerate(zip(recorded, line)) if r != s][:8]}"
+    assert meta.next_change_after(sample_cycle(end)) > end_cycle, \
+        f"{name}: rx_i not high from cycle {end} to the end"
+    tick_stamps = [tick - ts_zero - 2 for tick in ticks]   # the rx_i cycle each samples
+    first, last = case["window"]
+    seen = [(stamp, rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
+    assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
+    for what, (bit_first, bit_last), bit_ticks, (pulse_first, pulse_last), covered in \
+            case["bits"]:
+        in_bit = [stamp for stamp in tick_stamps if bit_first <= stamp <= bit_last]
+        on_pulse = [stamp for stamp in in_bit if pulse_first <= stamp <= pulse_last]
+        assert in_bit == bit_ticks and on_pulse == covered, (
+            f"{name}: {what} {bit_first}..{bit_last} holds tick samples {in_bit}, the pulse "
+            f"{pulse_first}..{pulse_last} covers {on_pulse}")
+        # Under two ticks: at most ceil(2P) clock samples, less than 2P clocks.
+        assert pulse_last - pulse_first < 2 * tick_clocks
+        dut._log.info("%s: %.3f clocks a tick; %s %d..%d holds tick samples %s, the pulse "
+                      "%d..%d (%d clock samples) covers %s", name, tick_clocks, what, bit_first,
+                      bit_last, in_bit, pulse_first, pulse_last, pulse_last - pulse_first + 1,
+                      on_pulse)
+
+    # The applies and the cycles they fall on: cfg_apply_i high in the
+    # case's cycles; the filter's flip on the third low tick sample of the
+    # start bit, at its tick (the clock before the first low tick sample is
+    # low, spec 4.2, "Edges"), so the start would come in the next cycle, W;
+    # the channel in HUNT there and in every adoption cycle (no frame in
+    # progress, no tick: an idle point, spec 2.3), each apply adopted in
+    # the cycle after it, the first in W; the start in the first cycle after
+    # them, a tick.
+    pred = bench.predict(end_cycle)
+    applies = [(cycle - ts_zero, cfgs[0].pat_byte[0]) for cycle, cfgs, _ in bench.apply_log]
+    assert applies == [(APPLY_TS, 0)] + case["applies"], f"{name}: applies {applies}"
+    assert ts_zero + APPLY_TS + 1 in pred.adopt_cycles[0], \
+        f"{name}: channel 0 adopts in {pred.adopt_cycles[0]}, not in timestamp -3"
+    tick_cycles_ts = set(tick - ts_zero for tick in ticks)
+    if case["applies"]:
+        (byte,) = edges
+        index = first_tick[byte]
+        low_ticks = tick_stamps[index:index + 3]
+        assert rx_at(tick_stamps[index - 1]) == 1 and all(rx_at(s) == 0 for s in low_ticks) \
+            and rx_at(low_ticks[0] - 1) == 0, \
+            f"{name}: tick samples {tick_stamps[index - 1:index + 3]} of the start edge"
+        flip = low_ticks[2] + 2
+        assert flip == case["flip"], f"{name}: the filter flips on the tick of {flip}"
+        would_start = flip + 1
+        adoptions = [stamp + 1 for stamp, _ in case["applies"]]
+        assert adoptions == case["adoptions"] and adoptions[0] == would_start, \
+            f"{name}: adoptions in {adoptions}, the start would come in {would_start}"
+        assert all(stamp not in tick_cycles_ts for stamp in adoptions), \
+            f"{name}: a tick in an adoption cycle {adoptions}"
+        assert adoptions == list(range(would_start, would_start + len(adoptions)))
+        start = adoptions[-1] + 1
+        assert start == case["start"] and start in tick_cycles_ts, \
+            f"{name}: the start in {start}, a tick: {start in tick_cycles_ts}"
+        model_adopts = [cycle - ts_zero for cycle in pred.adopt_cycles[0]]
+        assert all(stamp in model_adopts for stamp in adoptions), \
+            f"{name}: the model's adoptions {model_adopts}, the case's {adoptions}"
+        dut._log.info("%s: applies in %s; the flip on the tick of %d, the start would come in "
+                      "%d; adoptions in %s; the start in %d (a tick)", name,
+                      [stamp for stamp, _ in case["applies"]], flip, would_start, adoptions,
+                      start)
+
+    # The requirement's values: every field of every record in memory.
+    wr_ptr, wrapped = int(dut.wr_ptr_o.value), int(dut.wrap_o.value)
+    got = bench.read_ring(glb, wr_ptr, wrapped)
+    want = [Record(channel=0, data=byte, ts=stamp, trigger=1) for byte, stamp in case["records"]]
+    assert [Record.unpack(rec) for rec in got] == want, (
+        f"{name}: records [{', '.join(rec_str(rec) for rec in got)}]: expected "
+        f"[{', '.join(rec_str(rec.pack()) for rec in want)}] (the bytes sent, each a hit with no "
+        f"flag, stamped with its start edge)")
+    assert not wrapped and wr_ptr == RING[0] + 8 * len(want), \
+        f"{name}: wr_ptr_o {wr_ptr:#x}, wrap_o {wrapped}"
+    assert int(dut.ovf_o.value) == 0 and int(dut.bus_err_o.value) == 0, \
+        f"{name}: ovf_o {int(dut.ovf_o.value)}, bus_err_o {int(dut.bus_err_o.value)}"
+    bench.check_axi()
+
+    # trig_o: one clock per frame (PULSE), TRIG_DELAY clocks after its first
+    # stop sample tick, the timing table's (spec 4.3) for the first tick of
+    # its real start edge: a clean start for 0xA5 and for 0x55, whose
+    # deferred start is placed as the start in W; B for 0x8D.
+    stop_ticks = [ticks[first_tick[byte] + STOP_TICK] for byte in edges]
+    trig = bench.levels("trig_o", end_cycle)
+    rises = [n for n in range(1, end_cycle + 1) if trig[n] and not trig[n - 1]]
+    want_rises = [tick + TRIG_DELAY for tick in stop_ticks]
+    assert rises == want_rises and all(not trig[n + 1] for n in rises), (
+        f"{name}: trig_o rises at timestamps {[n - ts_zero for n in rises]}, expected one clock "
+        f"at {[n - ts_zero for n in want_rises]} ({TRIG_DELAY} after the first stop sample "
+        f"ticks {[t - ts_zero for t in stop_ticks]})")
+    assert end_cycle > stop_ticks[-1] + 2 * TRIG_DELAY
+
+    # Memory, trig_o and the first stop sample ticks against the models too.
+    session = pred.sessions[-1]
+    assert session.arm_cycle == arm_cycle, \
+        f"{name}: the model's arm in cycle {session.arm_cycle}, arm_i rose in {arm_cycle}"
+    bench.check_ring(glb, session.expected, wr_ptr, wrapped, name)
+    bench.check_trig(pred, session.arm_cycle)
+    frames = pred.frames[0]
+    assert [(f.data, f.stop_tick_cycle) for f in frames] == list(zip(edges, stop_ticks)), (
+        f"{name}: the model's frames and first stop sample ticks "
+        f"{[(hex(f.data), f.stop_tick_cycle - ts_zero) for f in frames]}")
+    dut._log.info("%s: records %s; trig_o at timestamps %s", name,
+                  [rec_str(rec) for rec in got], [n - ts_zero for n in rises])
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_seven_start_behind_stop_pulse_2p1(dut):
+    """2.1 clocks a tick: 0xA5 from 46 with a one-sample low pulse in its stop bit (212), then
+    0x8D from 214, a high pulse of 5 clock samples (219..223) on the third to fifth of its
+    start bit's seven tick samples, data bit 0 high. Records 0xA5 at 46 and 0x8D at 212 (the
+    pulse's edge), each a hit with no flag."""
+    await run_line_case(dut, "seven_start_behind_stop_pulse_2p1")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_deferred_by_adoption_2p0(dut):
+    """2.0 clocks a tick: 0x55 from 49, a low pulse of 4 clock samples (72..75) in data bit 0;
+    an apply in 56 changing pattern byte 0, adopted in 57, where the start would come; the
+    start in 58, a tick. Record 0x55 at 49, a hit with no flag."""
+    await run_line_case(dut, "start_deferred_by_adoption_2p0")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_start_deferred_twice_3p1(dut):
+    """3.1 clocks a tick: 0x55 from 75, a low pulse of 7 clock samples (110..116) in data bit
+    0; applies in 85 and 86 changing pattern byte 0, adopted in 86, where the start would
+    come, and 87; the start in 88, a tick. Record 0x55 at 75, a hit with no flag."""
+    await run_line_case(dut, "start_deferred_twice_3p1")
