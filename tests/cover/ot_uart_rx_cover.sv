@@ -16,6 +16,13 @@ module ot_uart_rx_cover
     input logic    [                  11:0] idle_ticks_q,
     input logic    [                  11:0] idle_thresh,
     input logic                             start_detect,
+    input logic                             start_place,
+    input logic                             start_hold,
+    input logic                             defer_q,
+    input logic                             defer_begin,
+    input logic                             defer_run,
+    input logic                             start_firm,
+    input logic                             idle_o,
     input logic                             false_start,
     input logic                             edge_load,
     input logic                             requal_sample,
@@ -54,10 +61,10 @@ module ot_uart_rx_cover
     input logic                             high_early_q,
     input logic                             edge_stale_q,
     input logic                             samp_val,
+    input logic                             samp_late,
     input logic                             stop_val,
     input logic                             late_data,
     input logic                             late_false_start,
-    input logic                             long_ready,
     input logic                             start_data,
     input logic    [             DataW-1:0] data_q,
     input logic    [             DataW-1:0] data_late
@@ -76,6 +83,11 @@ module ot_uart_rx_cover
   // The 8x long start to START placed for the edge a clean start follows:
   // the edge's third tick is the one the filter's flip would come on.
   localparam logic [$clog2(OVERSAMPLE)-1:0] BaseClean = ($clog2(OVERSAMPLE))'(2);
+
+  // A start is placed (its timestamp, staleness, gap flag and sample timing
+  // taken: start_place) in its HUNT->START cycle, or at 8x in the adoption
+  // cycle that defers it; start_detect is the cycle in which the frame
+  // starts. The points on a start's edge, estimate and gap read the first.
 
   // A start edge latched while the receiver was in START, whose START then
   // ended as a false start: the next start takes that edge's timestamp.
@@ -152,7 +164,7 @@ module ot_uart_rx_cover
       tick_prev_q        <= 1'b0;
       short_pulse_q      <= 1'b0;
     end else begin
-      if (edge_load || start_detect) begin
+      if (edge_load || start_place) begin
         held_fall_q <= 1'b0;
       end else if (fall && edge_lock_q && in_hunt) begin
         held_fall_q <= 1'b1;
@@ -194,7 +206,7 @@ module ot_uart_rx_cover
       if (edge_load) begin
         edge_in_start_q <= in_start;
       end
-      if (start_detect) begin
+      if (start_place) begin
         false_start_edge_q <= 1'b0;
       end else if (false_start) begin
         false_start_edge_q <= edge_in_start_q || edge_load;
@@ -245,7 +257,7 @@ module ot_uart_rx_cover
   cp_rx_false_start :
   cover property (@(posedge clk_i) disable iff (!rst_ni) false_start);
   cp_rx_false_start_edge :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && false_start_edge_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && false_start_edge_q);
   // The pulse ends on a low sample after exactly two (under the filter's
   // limit) or three (over it) high samples.
   cp_rx_glitch_start_under :
@@ -256,15 +268,15 @@ module ot_uart_rx_cover
   // timestamp is the earlier edge. With that edge stale, the frame is
   // dropped although the held edge came after the time base restarted.
   cp_rx_start_edge_held :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && held_fall_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && held_fall_q);
   cp_rx_start_edge_stale :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && held_fall_q
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && held_fall_q
                   && edge_stale_q);
   // A frame starts on the falling edge of the clock after the third tick
   // sample of a high run that began before its first: the lock released on
   // that tick through high_early.
   cp_rx_start_edge_early :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && early_edge_q);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && early_edge_q);
   // The longest low pulse under two ticks on an idle line ends with the
   // receiver still in HUNT, and in a high data bit right before its sample
   // tick, which still reads 1.
@@ -302,12 +314,12 @@ module ot_uart_rx_cover
   end
   if (1) begin : g_gap_set
     cp_rx_gap :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && cfg_i.idle_gap != '0
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && cfg_i.idle_gap != '0
                     && idle_ticks_q >= idle_thresh);
   end
   if (1) begin : g_gap_clear
     cp_rx_gap :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && cfg_i.idle_gap != '0
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && cfg_i.idle_gap != '0
                     && idle_ticks_q < idle_thresh);
   end
   // With one stop bit, the next start is seen at most HALF + 1 ticks after
@@ -406,18 +418,17 @@ module ot_uart_rx_cover
   // lives in the receiver's 8x vote block.
   if (OVERSAMPLE == 8) begin : g_next_edge_before_stop
     cp_rx_next_edge :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place
                     && g_vote.edge_in_frame_q && g_vote.base_age < g_vote.age_q);
   end
   if (OVERSAMPLE == 8) begin : g_next_edge_at_stop
     cp_rx_next_edge :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place
                     && g_vote.edge_at_stop_q && g_vote.base_age < g_vote.age_q);
   end
   if (OVERSAMPLE == 8) begin : g_next_edge_est_max
     cp_rx_next_edge :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect
-                    && g_vote.est_age == EstMax);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && g_vote.est_age == EstMax);
   end
   // At 8x a completion that reads its last stop sample high on a low
   // filtered line sets the filter and clears a held edge lock; a falling
@@ -469,14 +480,14 @@ module ot_uart_rx_cover
         if (tick_i && g_vote.raw_edge) begin
           first_high_q <= sync_i;
         end
-        if (start_detect) begin
+        if (start_place) begin
           started_high_q <= first_high_q;
         end
       end
     end
     if (1) begin : g_start
       cp_rx_edge_tick_high :
-      cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && first_high_q
+      cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && first_high_q
                       && g_vote.age_q != '1);
     end
     if (1) begin : g_done
@@ -488,36 +499,71 @@ module ot_uart_rx_cover
   // At 8x a start on a still-high filtered line after a long low run (spec
   // 4.3, "Long start"): to START for a seven-sample start bit with a high
   // pulse on its third to fifth tick samples, behind a long first low run
-  // (base 2); straight to DATA, placed for an edge whose re-qualification
-  // tick has passed (base 6 or 7); and armed but refused, that tick's sample
-  // high. The arm and the base live in the receiver's 8x vote block.
+  // (lbase 2); straight to DATA, placed for an edge whose re-qualification
+  // tick has passed (lbase 6 or 7); and armed, with the edge it follows
+  // within the bit count, but refused, that tick's sample high. The arm,
+  // the ages it reads whole and its refusal live in the receiver's 8x vote
+  // block.
   if (OVERSAMPLE == 8) begin : g_long_start_to_start
     cp_rx_long_start :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && line_i && !start_data
-                    && g_vote.base_age == BaseClean);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && line_i && !start_data
+                    && g_vote.long_base == BaseClean);
   end
   if (OVERSAMPLE == 8) begin : g_long_start_to_data
     cp_rx_long_start :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) start_detect && start_data);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_place && start_data);
   end
   if (OVERSAMPLE == 8) begin : g_long_start_refused
     cp_rx_long_start :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.long_start_q && !long_ready
-                    && in_hunt && cfg_i.enable && !adopt_i && line_i);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.long_start_q
+                    && g_vote.long_exact && g_vote.long_refused && in_hunt && cfg_i.enable
+                    && line_i);
   end
-  // At 8x an arm for a long start survives an adoption cycle off a tick: it
-  // is still set in the cycle after it.
+  // At 8x a long start to START held by an adoption cycle: the cycle that
+  // defers it places it, on a high filtered line (a long start to DATA is
+  // no idle point, and nothing defers it).
   if (OVERSAMPLE == 8) begin : g_long_adopt
-    logic adopt_armed_q;  // the last cycle adopted, off a tick, with the arm set
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        adopt_armed_q <= 1'b0;
-      end else begin
-        adopt_armed_q <= g_vote.long_start_q && adopt_i && in_hunt && !tick_i;
-      end
-    end
     cp_rx_long_adopt :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) adopt_armed_q && g_vote.long_start_q);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) defer_begin && line_i);
+  end
+  // At 8x a deferred start's count runs on by START's rules (spec 4.3,
+  // HUNT, "Deferred start"): a tick counted in a later adoption cycle, which
+  // holds the start again; a tick counted in the cycle that starts it, to
+  // START; and its re-qualification tick taken in HUNT, passed (a low
+  // sample that needs no next clock sample: the frame goes straight to
+  // DATA) and failed (a false start, nothing starts).
+  if (OVERSAMPLE == 8) begin : g_defer_tick_adopt
+    cp_rx_defer_tick :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) defer_run && start_hold && tick_i);
+  end
+  if (OVERSAMPLE == 8) begin : g_defer_tick_start
+    cp_rx_defer_tick :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) defer_run && start_detect && tick_i
+                    && !requal_sample);
+  end
+  if (OVERSAMPLE == 8) begin : g_defer_requal_passed
+    cp_rx_defer_tick :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) defer_run && requal_sample
+                    && start_detect && !samp_val && !samp_late);
+  end
+  if (OVERSAMPLE == 8) begin : g_defer_requal_failed
+    cp_rx_defer_tick :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) defer_run && requal_sample
+                    && false_start);
+  end
+  // At 8x a HUNT cycle whose start goes straight to DATA, its start bit
+  // already qualified, is no idle point: a long start past its
+  // re-qualification tick, and a deferred start whose re-qualification comes
+  // in HUNT; idle_o is 0 in it.
+  if (OVERSAMPLE == 8) begin : g_start_firm_long
+    cp_rx_start_firm :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_firm && !defer_q && start_detect
+                    && in_hunt && !idle_o);
+  end
+  if (OVERSAMPLE == 8) begin : g_start_firm_defer
+    cp_rx_start_firm :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) start_firm && defer_q && start_detect
+                    && in_hunt && !idle_o);
   end
   if (1) begin : g_in_frame
     cp_reset_in_operation :
