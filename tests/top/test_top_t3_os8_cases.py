@@ -269,6 +269,89 @@ CASES = {
 }
 
 
+class LineRun:
+    """A case's run on channel 0 (drive_line): the bench, its global
+    settings and channel settings, the cycles of the configuration's apply
+    and of the arm, ts_zero the cycle whose timestamp is 0, and what the
+    drain read back (drain_and_read_line): its end cycle, the line as
+    recorded, the tick cycles and each byte's first low tick sample."""
+
+    def sample_cycle(self, stamp):
+        """The bench's cycle of rx_i of timestamp ``stamp``: the cycle that
+        the sampling edge starts."""
+        return self.ts_zero + stamp + 1
+
+    def rx_at(self, stamp):
+        """rx_i of timestamp ``stamp`` as recorded."""
+        return self.meta.at(self.sample_cycle(stamp))
+
+    def check_recorded(self, name, line, whose):
+        """rx_i as recorded is ``line`` (``whose``: where it comes from) and
+        does not change after it up to the end."""
+        recorded = [self.rx_at(stamp) for stamp in range(len(line))]
+        assert recorded == line, f"{name}: rx_i as recorded differs from the {whose} in " \
+            f"cycles {[c for c, (r, s) in enumerate(zip(recorded, line)) if r != s][:8]}"
+        assert self.meta.next_change_after(self.sample_cycle(len(line))) > self.end_cycle, \
+            f"{name}: rx_i not high from cycle {len(line)} to the end"
+
+    def window_ticks(self, name, case):
+        """The timestamps of the rx_i cycles the ticks sample, checked to be,
+        with their levels, the case's "ticks" in its "window"."""
+        tick_stamps = [tick - self.ts_zero - 2 for tick in self.ticks]
+        first, last = case["window"]
+        seen = [(stamp, self.rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
+        assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
+        return tick_stamps
+
+
+async def drive_line(dut, name, inc, runs, edges, applies=()):
+    """Channel 0 at increment ``inc`` (configure_channel0: 8N1, every frame a
+    hit, pre_depth 1, PULSE mode, the ring RING), armed so that the
+    configuration's apply falls in timestamp APPLY_TS; rx_i the runs
+    [(timestamp, level)] cycle by cycle, cfg_apply_i high in the timestamps
+    of ``applies`` [(timestamp, channel 0's pattern byte 0)]
+    (apply_in_cycles); then eight bit times and the drain, with the start
+    edges ``edges`` {byte: timestamp of its first low cycle}. Returns the
+    LineRun."""
+    run = LineRun()
+    run.bench = bench = ProbeBench(dut, f"top-t3-os8-{name}")
+    await on_whole_ns()
+    await bench.start()
+    run.glb, inc_from = await configure_channel0(bench, baud_inc=inc, ring=RING)
+    run.apply_cycle, run.chans, _ = bench.apply_log[-1]
+    run.arm_cycle = run.apply_cycle + ARM_TS - APPLY_TS
+    run.ts_zero = run.arm_cycle + 1
+    if applies:
+        cocotb.start_soon(apply_in_cycles(bench, run.chans, run.glb,
+                                          [(run.ts_zero + stamp, byte)
+                                           for stamp, byte in applies]))
+    driver = CycleDriver(bench)
+    driver.set_arm(run.arm_cycle, 1)
+    for stamp, level in runs:
+        driver.put("line0_i", run.sample_cycle(stamp), level)
+    await driver.run()
+    assert bench.arm_log[-1] == (run.arm_cycle, 1)
+    starts = {byte: run.sample_cycle(stamp) for byte, stamp in edges.items()}
+    # Eight bit times more than the drain's three: a frame the receiver
+    # would start on the line's last change completes before the end.
+    await ClockCycles(dut.clk_i, round(8 * OVERSAMPLE * ((1 << ACC_W) / inc)))
+    run.end_cycle, run.meta, _, run.ticks, run.first_tick = await drain_and_read_line(
+        bench, inc_from, starts, baud_inc=inc)
+    return run
+
+
+def check_records(bench, glb, wr_ptr, wrapped, name, records):
+    """Memory holds exactly ``records`` [(byte, timestamp)] of channel 0,
+    every field: each a hit with no flag. Returns the records read."""
+    got = bench.read_ring(glb, wr_ptr, wrapped)
+    want = [Record(channel=0, data=byte, ts=stamp, trigger=1) for byte, stamp in records]
+    assert [Record.unpack(rec) for rec in got] == want, (
+        f"{name}: records [{', '.join(rec_str(rec) for rec in got)}]: expected "
+        f"[{', '.join(rec_str(rec.pack()) for rec in want)}] (the bytes sent, each a hit with no "
+        f"flag, stamped with its start edge)")
+    return got
+
+
 async def run_case(dut, name):
     """Channel 0 at the case's increment, 8N1, every frame a hit, pre_depth
     1, PULSE mode, a 32 KB ring at 0, memory always ready; rx_i as the case
@@ -298,46 +381,17 @@ async def run_case(dut, name):
         assert line[cycle] == level and line[cycle - 1] != level, \
             f"{name}: the sender's rx_i does not change to {level} in cycle {cycle}"
 
-    bench = ProbeBench(dut, f"top-t3-os8-{name}")
-    await on_whole_ns()
-    await bench.start()
-    glb, inc_from = await configure_channel0(bench, baud_inc=inc, ring=RING)
-    apply_cycle = bench.apply_log[-1][0]
-    arm_cycle = apply_cycle + ARM_TS - APPLY_TS
-    ts_zero = arm_cycle + 1
-
-    def sample_cycle(stamp):
-        """The bench's cycle of rx_i of timestamp ``stamp``: the cycle that
-        the sampling edge starts."""
-        return ts_zero + stamp + 1
-    driver = CycleDriver(bench)
-    driver.set_arm(arm_cycle, 1)
-    for stamp, level in runs:
-        driver.put("line0_i", sample_cycle(stamp), level)
-    await driver.run()
-    assert bench.arm_log[-1] == (arm_cycle, 1)
-    starts = {byte: sample_cycle(math.ceil(edge)) for edge, byte in edges}
-    # Eight bit times more than the drain's three: a frame the receiver
-    # would start on the line's last change completes before the end.
-    await ClockCycles(dut.clk_i, round(8 * bit_clocks))
-    end_cycle, meta, _, ticks, first_tick = await drain_and_read_line(bench, inc_from, starts,
-                                                                         baud_inc=inc)
+    run = await drive_line(dut, name, inc, runs, {byte: math.ceil(edge) for edge, byte in edges})
+    bench, glb, apply_cycle, arm_cycle = run.bench, run.glb, run.apply_cycle, run.arm_cycle
+    ts_zero, end_cycle, ticks, first_tick = run.ts_zero, run.end_cycle, run.ticks, run.first_tick
 
     # The stimulus is the one meant, on the recorded line: rx_i cycle by
     # cycle, the tick samples of the window with their levels (the grid the
     # settings give from the arm), and the ticks each pulse and high run
     # covers.
-    def rx_at(stamp):
-        return meta.at(sample_cycle(stamp))
-    recorded = [rx_at(stamp) for stamp in range(len(line))]
-    assert recorded == line, f"{name}: rx_i as recorded differs from the sender's in cycles " \
-        f"{[c for c, (r, s) in enumerate(zip(recorded, line)) if r != s][:8]}"
-    assert rx_at(len(line)) == 1 and meta.next_change_after(sample_cycle(len(line))) > end_cycle, \
-        f"{name}: rx_i not high from cycle {len(line)} to the end"
-    tick_stamps = [tick - ts_zero - 2 for tick in ticks]
-    first, last = case["window"]
-    seen = [(stamp, rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
-    assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
+    run.check_recorded(name, line, "sender's")
+    assert run.rx_at(len(line)) == 1, f"{name}: rx_i not high from cycle {len(line)} to the end"
+    tick_stamps = run.window_ticks(name, case)
     bit = case.get("stop_bit") or case.get("start_bit")
     in_bit = [stamp for stamp in tick_stamps if bit is None or bit[0] <= stamp <= bit[1]]
     assert len(case["pulse_ticks"]) == len(pulses)
@@ -380,12 +434,7 @@ async def run_case(dut, name):
     bench.check_axi()
 
     # The requirement's values: every field of every record in memory.
-    got = bench.read_ring(glb, wr_ptr, wrapped)
-    want = [Record(channel=0, data=byte, ts=stamp, trigger=1) for byte, stamp in case["records"]]
-    assert [Record.unpack(rec) for rec in got] == want, (
-        f"{name}: records [{', '.join(rec_str(rec) for rec in got)}]: expected "
-        f"[{', '.join(rec_str(rec.pack()) for rec in want)}] (the bytes sent, each a hit with no "
-        f"flag, stamped with its start edge)")
+    got = check_records(bench, glb, wr_ptr, wrapped, name, case["records"])
     assert int(dut.ovf_o.value) == 0 and int(dut.bus_err_o.value) == 0, \
         f"{name}: ovf_o {int(dut.ovf_o.value)}, bus_err_o {int(dut.bus_err_o.value)}"
 
@@ -633,48 +682,16 @@ async def run_line_case(dut, name):
     assert {byte: math.ceil(edge) for edge, byte in edges_of(case["frames"], bit_clocks)} \
         == edges, f"{name}: start edges {edges} are not the sender's"
 
-    bench = ProbeBench(dut, f"top-t3-os8-{name}")
-    await on_whole_ns()
-    await bench.start()
-    glb, inc_from = await configure_channel0(bench, baud_inc=inc, ring=RING)
-    apply_cycle, chans, _ = bench.apply_log[-1]
-    arm_cycle = apply_cycle + ARM_TS - APPLY_TS
-    ts_zero = arm_cycle + 1
-
-    def sample_cycle(stamp):
-        """The bench's cycle of rx_i of timestamp ``stamp``: the cycle that
-        the sampling edge starts."""
-        return ts_zero + stamp + 1
-    if case["applies"]:
-        cocotb.start_soon(apply_in_cycles(bench, chans, glb,
-                                          [(ts_zero + stamp, byte)
-                                           for stamp, byte in case["applies"]]))
-    driver = CycleDriver(bench)
-    driver.set_arm(arm_cycle, 1)
-    for stamp, level in case["runs"]:
-        driver.put("line0_i", sample_cycle(stamp), level)
-    await driver.run()
-    assert bench.arm_log[-1] == (arm_cycle, 1)
-    starts = {byte: sample_cycle(edge) for byte, edge in edges.items()}
-    await ClockCycles(dut.clk_i, round(8 * bit_clocks))
-    end_cycle, meta, _, ticks, first_tick = await drain_and_read_line(bench, inc_from, starts,
-                                                                         baud_inc=inc)
+    run = await drive_line(dut, name, inc, case["runs"], edges, case["applies"])
+    bench, glb, arm_cycle, ts_zero = run.bench, run.glb, run.arm_cycle, run.ts_zero
+    end_cycle, ticks, first_tick, rx_at = run.end_cycle, run.ticks, run.first_tick, run.rx_at
 
     # The stimulus is the one meant: rx_i cycle by cycle as recorded, the
     # tick samples of the window (the grid the settings give from the
     # adoption in cycle -3), the tick samples of each bit named and those its
     # pulse covers.
-    def rx_at(stamp):
-        return meta.at(sample_cycle(stamp))
-    recorded = [rx_at(stamp) for stamp in range(end)]
-    assert recorded == line, f"{name}: rx_i as recorded differs from the case's in cycles " \
-        f"{[c for c, (r, s) in enumerate(zip(recorded, line)) if r != s][:8]}"
-    assert meta.next_change_after(sample_cycle(end)) > end_cycle, \
-        f"{name}: rx_i not high from cycle {end} to the end"
-    tick_stamps = [tick - ts_zero - 2 for tick in ticks]   # the rx_i cycle each samples
-    first, last = case["window"]
-    seen = [(stamp, rx_at(stamp)) for stamp in tick_stamps if first <= stamp <= last]
-    assert seen == case["ticks"], f"{name}: tick samples {seen}, the case's {case['ticks']}"
+    run.check_recorded(name, line, "case's")
+    tick_stamps = run.window_ticks(name, case)   # the rx_i cycle each samples
     for what, (bit_first, bit_last), bit_ticks, (pulse_first, pulse_last), covered in \
             case["bits"]:
         in_bit = [stamp for stamp in tick_stamps if bit_first <= stamp <= bit_last]
@@ -732,13 +749,8 @@ async def run_line_case(dut, name):
 
     # The requirement's values: every field of every record in memory.
     wr_ptr, wrapped = int(dut.wr_ptr_o.value), int(dut.wrap_o.value)
-    got = bench.read_ring(glb, wr_ptr, wrapped)
-    want = [Record(channel=0, data=byte, ts=stamp, trigger=1) for byte, stamp in case["records"]]
-    assert [Record.unpack(rec) for rec in got] == want, (
-        f"{name}: records [{', '.join(rec_str(rec) for rec in got)}]: expected "
-        f"[{', '.join(rec_str(rec.pack()) for rec in want)}] (the bytes sent, each a hit with no "
-        f"flag, stamped with its start edge)")
-    assert not wrapped and wr_ptr == RING[0] + 8 * len(want), \
+    got = check_records(bench, glb, wr_ptr, wrapped, name, case["records"])
+    assert not wrapped and wr_ptr == RING[0] + 8 * len(case["records"]), \
         f"{name}: wr_ptr_o {wr_ptr:#x}, wrap_o {wrapped}"
     assert int(dut.ovf_o.value) == 0 and int(dut.bus_err_o.value) == 0, \
         f"{name}: ovf_o {int(dut.ovf_o.value)}, bus_err_o {int(dut.bus_err_o.value)}"

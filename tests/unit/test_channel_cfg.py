@@ -69,6 +69,24 @@ def parity_bit(data, parity):
     return ones if parity == PAR_EVEN else ones ^ 1
 
 
+async def reset_idle(dut):
+    """Reset for RESET_CYCLES rising edges with the inputs idle (rx_i high,
+    no pending configuration, ts_clear_i and capture_i low, fire_i and
+    frame_ready_i high), released at the falling edge after them."""
+    dut.rst_ni.value = 0
+    dut.rx_i.value = 1
+    dut.pend_i.value = 0
+    dut.pend_cfg_i.value = ChCfg().pack()
+    dut.ts_clear_i.value = 0
+    dut.capture_i.value = 0
+    dut.fire_i.value = 1
+    dut.frame_ready_i.value = 1
+    for _ in range(RESET_CYCLES):
+        await RisingEdge(dut.clk_i)
+    await FallingEdge(dut.clk_i)
+    dut.rst_ni.value = 1
+
+
 class ChannelBench:
     """Drives one channel, plays the configuration shadow, records outputs.
 
@@ -97,19 +115,8 @@ class ChannelBench:
 
     async def start(self):
         dut = self.dut
-        dut.rst_ni.value = 0
-        dut.rx_i.value = 1
-        dut.pend_i.value = 0
-        dut.pend_cfg_i.value = ChCfg().pack()
-        dut.ts_clear_i.value = 0
-        dut.capture_i.value = 0
-        dut.fire_i.value = 1
-        dut.frame_ready_i.value = 1
         Clock(dut.clk_i, CLK_NS, unit="ns").start(start_high=False)
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk_i)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
+        await reset_idle(dut)
         release_ns = round(get_sim_time("ns"))
         self.release_edge = (release_ns - FIRST_RISE_NS) // CLK_NS + 1
         cocotb.start_soon(self._cycle_loop())
@@ -1220,19 +1227,7 @@ class AdoptDiffRun:
         return (self.now_ps() - self.edge0_ps) // AdoptDiffPlan.CLK_PS
 
     async def run(self):
-        dut = self.dut
-        dut.rst_ni.value = 0
-        dut.rx_i.value = 1
-        dut.pend_i.value = 0
-        dut.pend_cfg_i.value = ChCfg().pack()
-        dut.ts_clear_i.value = 0
-        dut.capture_i.value = 0
-        dut.fire_i.value = 1
-        dut.frame_ready_i.value = 1
-        for _ in range(RESET_CYCLES):
-            await RisingEdge(dut.clk_i)
-        await FallingEdge(dut.clk_i)
-        dut.rst_ni.value = 1
+        await reset_idle(self.dut)
         self.edge0_ps = self.now_ps() + AdoptDiffPlan.CLK_PS // 2
         tasks = [cocotb.start_soon(self._line()), cocotb.start_soon(self._shadow()),
                  cocotb.start_soon(self._records())]

@@ -2427,6 +2427,71 @@ def t3_record_fields(frame):
             frame.gap, frame.ts)
 
 
+async def t3_seven_channel(dut, tick):
+    """The channel of the seven-sample sweeps (t3_seven_sweep,
+    t3_seven_stop_sweep): 8N1 at the nominal rate, tick period ``tick``
+    clocks, idle_gap 1, the framing and break triggers on. Returns (bench,
+    grid, period, bit_ps, increment, limit: ceil(2P), the longest pulse;
+    gap: T3_START_GAP_BITS bit times in cycles; earliest: the first cycle
+    after such a gap from now, between two clock edges; the places in the
+    tick pattern from there whose start bit holds seven tick samples
+    (t3_seven_places); the sweep's combinations at them (t3_seven_combos))."""
+    increment = t3_increment(tick)
+    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
+                                                   trig_break_en=1, idle_gap=1)
+    limit = math.ceil(2 * period)
+    gap = math.ceil(T3_START_GAP_BITS * OS * period)
+    await bench.off_edge()
+    earliest = bench.cycle_now() + gap
+    places = t3_seven_places(grid, earliest, period)
+    combos = t3_seven_combos(places, limit)
+    return bench, grid, period, bit_ps, increment, limit, gap, earliest, places, combos
+
+
+def t3_seven_pulse(grid, combo, sync_edges):
+    """The high pulse of a seven-sample sweep combination ``combo`` in the
+    start bit of a frame whose synchronized bit edges are ``sync_edges``
+    (which must give the combination's place in the tick pattern): (its
+    first cycle, the indices of the start bit's tick samples it covers),
+    checked to be under two ticks and to end a clock before the start bit
+    does."""
+    place, _, _, offset, length = combo
+    edge = sync_edges[0]
+    assert t3_short_place(grid, edge, sync_edges[1] - edge) == place, (combo, edge)
+    first = edge + offset
+    ticks = t3_bit_samples(grid, sync_edges, 0)
+    covered = tuple(k for k, cycle in enumerate(ticks) if first <= cycle < first + length)
+    # Under two ticks: three tick samples only from the first's clock to the third's.
+    assert len(covered) < 3 or (ticks[covered[0]] == first and
+                                ticks[covered[2]] == first + length - 1), (combo, ticks)
+    assert first + length + 1 <= sync_edges[1], (combo, sync_edges[:2])
+    return first, covered
+
+
+async def t3_not_as_sent(bench, period, bit_ps, starts, expected, key):
+    """Three bit times on (the last frame's record), the indices of the
+    frames sent whose records (t3_received, by the spans of their start
+    edges ``starts``) are not exactly the one ``expected``, and their
+    count by ``key(index)``."""
+    await Timer(int(3 * bit_ps), unit="ps")
+    received = t3_received(bench, t3_spans(starts, period))
+    wrong = [index for index, got in enumerate(received)
+             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
+    wrong_by = {}
+    for index in wrong:
+        wrong_by[key(index)] = wrong_by.get(key(index), 0) + 1
+    return wrong, wrong_by
+
+
+def t3_long_starts_by(bench):
+    """The model's long starts counted by (base, the state they go to)."""
+    long_by = {}
+    for _, base, state in bench.model_long_starts:
+        key = (base, STATE_NAMES[state])
+        long_by[key] = long_by.get(key, 0) + 1
+    return dict(sorted(long_by.items()))
+
+
 async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     """8N1 frames at the nominal rate (tick period ``tick`` clocks, idle_gap
     1, the framing and break triggers on): at every place in the tick
@@ -2447,15 +2512,8 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     4.6): the run after the pulse starts the frame, straight to DATA (spec
     4.3, "Which edge Y is")."""
     rng = random.Random(seed)
-    increment = t3_increment(tick)
-    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
-                                                   trig_break_en=1, idle_gap=1)
-    limit = math.ceil(2 * period)
-    gap = math.ceil(T3_START_GAP_BITS * OS * period)
-    await bench.off_edge()
-    earliest = bench.cycle_now() + gap
-    places = t3_seven_places(grid, earliest, period)
-    combos = t3_seven_combos(places, limit)
+    bench, grid, period, bit_ps, increment, limit, gap, earliest, places, combos = \
+        await t3_seven_channel(dut, tick)
     expected, starts, described = [], [], []
     covered_by = {}             # (pass, tick samples covered) -> pulses
     exact, short_run = {}, {}   # pass -> pulses on exactly the third to fifth (short run before)
@@ -2469,16 +2527,9 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
         data = rng.getrandbits(8)
         pulses, covered, low_from = [], (), edge
         if combo is not None:
-            place, window, anchor, offset, length = combo
-            assert t3_short_place(grid, edge, sync_edges[1] - edge) == place, (combo, edge)
+            length = combo[4]
+            first, covered = t3_seven_pulse(grid, combo, sync_edges)
             data = data & 0xFE | bit0
-            first = edge + offset
-            ticks = t3_bit_samples(grid, sync_edges, 0)
-            covered = tuple(k for k, cycle in enumerate(ticks) if first <= cycle < first + length)
-            # Under two ticks: three tick samples only from the first's clock to the third's.
-            assert len(covered) < 3 or (ticks[covered[0]] == first and
-                                        ticks[covered[2]] == first + length - 1), (combo, ticks)
-            assert first + length + 1 <= sync_edges[1], (combo, sync_edges[:2])
             pulses.append((first, length))
             key = role.split()[0]
             covered_by[(key, covered)] = covered_by.get((key, covered), 0) + 1
@@ -2508,15 +2559,11 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
             edge_times, _ = await send_frame(lead_times[10], "behind", 0, combo, bit0)
             _, sync_edges = await send_frame(edge_times[10], "behind, frame behind", 0)
             earliest = sync_edges[10] + gap
-    await Timer(int(3 * bit_ps), unit="ps")
-    received = t3_received(bench, t3_spans(starts, period))
-    wrong = [index for index, got in enumerate(received)
-             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
-    wrong_by = {}
-    for index in wrong:
+    def wrong_key(index):
         role, _, covered, _, bit0 = described[index]
-        key = (role, covered, bit0)
-        wrong_by[key] = wrong_by.get(key, 0) + 1
+        return role, covered, bit0
+
+    wrong, wrong_by = await t3_not_as_sent(bench, period, bit_ps, starts, expected, wrong_key)
     label = f"T3 seven-sample start bit {OS}x, P {period:.3f}"
     pulse_frames = sum(1 for item in described if item[1] is not None)
     dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples "
@@ -2555,12 +2602,8 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     assert len(bench.frames) == len(expected), \
         f"{label}: {len(bench.frames)} records for {len(expected)} frames sent"
     assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
-    long_by = {}
-    for _, base, state in bench.model_long_starts:
-        key = (base, STATE_NAMES[state])
-        long_by[key] = long_by.get(key, 0) + 1
     dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
-                  "state): %s", label, len(expected), dict(sorted(long_by.items())))
+                  "state): %s", label, len(expected), t3_long_starts_by(bench))
     states = {state for _, _, state in bench.model_long_starts}
     assert START in states, f"{label}: no long start to START"
     if base_seven:
@@ -2671,22 +2714,15 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
     its timestamp: the long start after tick B + 7 (spec 4.3, "Which edge Y
     is")."""
     rng = random.Random(seed)
-    increment = t3_increment(tick)
-    bench, grid, period, bit_ps = await t3_channel(dut, increment, trig_framing_en=1,
-                                                   trig_break_en=1, idle_gap=1)
-    limit = math.ceil(2 * period)
-    gap = math.ceil(T3_START_GAP_BITS * OS * period)
-    await bench.off_edge()
-    earliest = bench.cycle_now() + gap
-    places = t3_seven_places(grid, earliest, period)
-    combos = t3_seven_combos(places, limit)
+    bench, grid, period, bit_ps, increment, limit, gap, earliest, places, combos = \
+        await t3_seven_channel(dut, tick)
     tails = t3_stop_tail_pulses(period)
     expected, starts, described = [], [], []
     by_bit0 = {}                # data bit 0 of the seven-sample frame -> triples
     by_edge = {}                # (data bit 0, start edge of the timestamp) -> frames
     exact = short_run = late_long = 0
     for combo in combos:
-        place, _, _, offset, length = combo
+        place, _, _, _, length = combo
         for bit0 in (1, 0):
             for before, tail_length in tails:
                 lead_ps = t3_lead_time(bench, grid, earliest, place, bit_ps, rng)
@@ -2694,8 +2730,8 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
                 seven_times, seven_sync = t3_edges(bench, lead_times[10], bit_ps, 10)
                 behind_times, behind_sync = t3_edges(bench, seven_times[10], bit_ps, 10)
                 edge = seven_sync[0]
-                assert lead_sync[10] == edge and \
-                    t3_short_place(grid, edge, seven_sync[1] - edge) == place, (combo, edge)
+                assert lead_sync[10] == edge, (combo, edge)
+                first, covered = t3_seven_pulse(grid, combo, seven_sync)
                 lead_data, behind_data = rng.getrandbits(8), rng.getrandbits(8)
                 data = rng.getrandbits(8) & 0xFE | bit0
                 lead_bits = t3_bits(lead_data)
@@ -2709,14 +2745,6 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
                 high_from = lead_sync[max(k for k, level in enumerate(lead_bits) if not level) + 1]
                 assert lead_sync[9] < tail[0] and t3_lock_released(grid, high_from, tail[0]), \
                     (combo, tail, lead_sync[9:])
-                first = edge + offset
-                ticks = t3_bit_samples(grid, seven_sync, 0)
-                covered = tuple(k for k, cycle in enumerate(ticks)
-                                if first <= cycle < first + length)
-                # Under two ticks: three tick samples only from the first's clock to the third's.
-                assert len(covered) < 3 or (ticks[covered[0]] == first and
-                                            ticks[covered[2]] == first + length - 1), (combo, ticks)
-                assert first + length + 1 <= seven_sync[1], (combo, seven_sync[:2])
                 low_from = first + length if first == edge else edge
                 # A high pulse under two ticks never releases the lock.
                 assert first == edge or not t3_lock_released(grid, first, first + length), combo
@@ -2740,14 +2768,9 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
                         short_run += 1
                         late_long += bit0 == 1 and pulse_edge
                 earliest = behind_sync[10] + gap
-    await Timer(int(3 * bit_ps), unit="ps")
-    received = t3_received(bench, t3_spans(starts, period))
-    wrong = [index for index, got in enumerate(received)
-             if [t3_record_fields(frame) for frame in got] != [expected[index]]]
-    wrong_by = {}
-    for index in wrong:
-        key = (described[index][0],) + described[index][2]
-        wrong_by[key] = wrong_by.get(key, 0) + 1
+    wrong, wrong_by = await t3_not_as_sent(
+        bench, period, bit_ps, starts, expected,
+        lambda index: (described[index][0],) + described[index][2])
     label = f"T3 seven-sample start bit behind a stop-bit pulse {OS}x, P {period:.3f}"
     dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples; %d "
                   "combinations of the seven-sample sweep, pulses of 1..%d clock samples; %d low "
@@ -2792,13 +2815,9 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
     assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
     if model_error is not None:
         raise model_error
-    long_by = {}
-    for _, base, state in bench.model_long_starts:
-        key = (base, STATE_NAMES[state])
-        long_by[key] = long_by.get(key, 0) + 1
     dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
                   "state): %s; frame completions that set the filter: %d", label, len(expected),
-                  dict(sorted(long_by.items())), len(bench.model_set_cycles))
+                  t3_long_starts_by(bench), len(bench.model_set_cycles))
     assert bench.model_long_starts, f"{label}: no long start"
 
 

@@ -401,11 +401,14 @@ def check_reset_outputs(dut, label):
     assert read_int(dut.idle_o) == 1, f"{label}: idle_o not 1 with an idle line"
 
 
-async def drive(dut, exp, label, stop_at=None, seen=None):
+async def drive(dut, exp, label, stop_at=None, seen=None, rec=None):
     """Drive each cycle's inputs right after its rising edge, then compare every
-    output (filt_set_o included) with the model once the cycle has settled.
-    ``seen``: a dict that collects the cycles with strobe_o, framing_o, brk_o
-    and done_o high."""
+    output (filt_set_o included) with the model once the cycle has settled;
+    returns the number of frames the packer took. ``seen``: a dict that
+    collects the cycles with strobe_o, framing_o, brk_o and done_o high.
+    ``rec``: a DutRecord that records what the DUT gives and collects every
+    output that differs from the model in a cycle instead of stopping there
+    (drive_recorded)."""
     end = exp.end if stop_at is None else stop_at
     prev = {}
     counts = {"frames": 0}
@@ -414,6 +417,12 @@ async def drive(dut, exp, label, stop_at=None, seen=None):
         if prev.get(name) != value:
             getattr(dut, name).value = value
             prev[name] = value
+
+    def differs(cycle, name, got, want, show=str):
+        if got != want:
+            what = f"{name} {show(got)}, model {show(want)}"
+            assert rec is not None, f"{label}: cycle {cycle}: {what}"
+            rec.mismatches.append((cycle, what))
 
     for cycle in range(end):
         await RisingEdge(dut.clk_i)
@@ -430,48 +439,43 @@ async def drive(dut, exp, label, stop_at=None, seen=None):
         if cycle in exp.cfg_at:
             put("cfg_i", exp.cfg_at[cycle])
         await ReadOnly()
-        where = f"{label}: cycle {cycle}"
-        filt_set = read_int(dut.filt_set_o)
-        assert filt_set == exp.filt_set[cycle], \
-            f"{where}: filt_set_o {filt_set}, model {exp.filt_set[cycle]}"
+        differs(cycle, "filt_set_o", read_int(dut.filt_set_o), exp.filt_set[cycle])
         idle = read_int(dut.idle_o)
-        assert idle == exp.idle[cycle], f"{where}: idle_o {idle}, model {exp.idle[cycle]}"
-        inflight = read_int(dut.inflight_o)
-        assert inflight == exp.inflight[cycle], \
-            f"{where}: inflight_o {inflight}, model {exp.inflight[cycle]}"
-        strobe = read_int(dut.strobe_o)
-        frame = exp.strobe.get(cycle)
-        assert strobe == int(frame is not None), f"{where}: strobe_o {strobe}, model {1 - strobe}"
-        if frame is not None:
-            got = (read_int(dut.par_err_o), read_int(dut.framing_o), read_int(dut.brk_o))
-            want = (frame.parity_err, frame.stop1_err, frame.brk)
-            assert got == want, f"{where}: strobe par/framing/brk {got}, model {want}"
-        done = read_int(dut.done_o)
+        if rec is not None:
+            rec.idle.append(idle)
+        differs(cycle, "idle_o", idle, exp.idle[cycle])
+        differs(cycle, "inflight_o", read_int(dut.inflight_o), exp.inflight[cycle])
+        strobe, frame = read_int(dut.strobe_o), exp.strobe.get(cycle)
+        differs(cycle, "strobe_o", strobe, int(frame is not None))
+        if strobe and frame is not None:
+            differs(cycle, "strobe par/framing/brk",
+                    (read_int(dut.par_err_o), read_int(dut.framing_o), read_int(dut.brk_o)),
+                    (frame.parity_err, frame.stop1_err, frame.brk))
+        done, frame = read_int(dut.done_o), exp.done.get(cycle)
         if seen is not None:
             for name, value in (("strobe", strobe), ("framing", read_int(dut.framing_o)),
                                 ("brk", read_int(dut.brk_o)), ("done", done)):
                 if value:
                     seen.setdefault(name, []).append(cycle)
-        frame = exp.done.get(cycle)
-        assert done == int(frame is not None), f"{where}: done_o {done}, model {1 - done}"
-        if frame is not None:
-            good = read_int(dut.done_good_o)
-            assert good == frame.good, f"{where}: done_good_o {good}, model {frame.good}"
-        data_done = read_int(dut.data_done_o)
-        frame = exp.data_done.get(cycle)
-        assert data_done == int(frame is not None), \
-            f"{where}: data_done_o {data_done}, model {1 - data_done}"
-        if frame is not None:
-            data = read_int(dut.data_o)
-            assert data == frame.data, f"{where}: data_o {data:#x}, model {frame.data:#x}"
+        differs(cycle, "done_o", done, int(frame is not None))
+        if done and rec is not None:
+            rec.done.append(cycle)
+        if done and frame is not None:
+            differs(cycle, "done_good_o", read_int(dut.done_good_o), frame.good)
+        data_done, frame = read_int(dut.data_done_o), exp.data_done.get(cycle)
+        differs(cycle, "data_done_o", data_done, int(frame is not None))
+        if data_done and frame is not None:
+            differs(cycle, "data_o", read_int(dut.data_o), frame.data, show=hex)
         valid = read_int(dut.frame_valid_o)
-        assert valid == exp.valid[cycle], f"{where}: frame_valid_o {valid}, model {exp.valid[cycle]}"
+        differs(cycle, "frame_valid_o", valid, exp.valid[cycle])
         if valid:
             got = Frame.unpack(read_int(dut.frame_o))
-            want = frame_of(exp.shown[cycle])
-            assert got == want, f"{where}: frame_o {got}, model {want}"
+            if exp.valid[cycle]:
+                differs(cycle, "frame_o", got, frame_of(exp.shown[cycle]))
             if exp.ready[cycle]:
                 counts["frames"] += 1
+                if rec is not None:
+                    rec.frames.append(got)
     await FallingEdge(dut.clk_i)
     return counts["frames"]
 
@@ -3778,62 +3782,7 @@ async def drive_recorded(dut, exp, label):
     stopping there, so that the DUT's frames can be judged against the
     bytes sent apart from the model."""
     rec = DutRecord()
-    prev = {}
-
-    def put(name, value):
-        if prev.get(name) != value:
-            getattr(dut, name).value = value
-            prev[name] = value
-
-    def differs(cycle, name, got, want):
-        if got != want:
-            rec.mismatches.append((cycle, f"{name} {got}, model {want}"))
-
-    for cycle in range(exp.end):
-        await RisingEdge(dut.clk_i)
-        put("tick_i", exp.tick[cycle])
-        put("line_i", exp.line[cycle])
-        put("sync_i", exp.sync[cycle])
-        put("hit_i", exp.hit[cycle])
-        put("adopt_i", exp.adopt[cycle])
-        put("low_long_i", exp.low_long[cycle])
-        put("capture_i", exp.capture[cycle])
-        put("frame_ready_i", exp.ready[cycle])
-        put("ts_clear_i", exp.clear[cycle])
-        dut.ts_i.value = ts_of(cycle)
-        if cycle in exp.cfg_at:
-            put("cfg_i", exp.cfg_at[cycle])
-        await ReadOnly()
-        differs(cycle, "filt_set_o", read_int(dut.filt_set_o), exp.filt_set[cycle])
-        idle = read_int(dut.idle_o)
-        rec.idle.append(idle)
-        differs(cycle, "idle_o", idle, exp.idle[cycle])
-        differs(cycle, "inflight_o", read_int(dut.inflight_o), exp.inflight[cycle])
-        strobe, frame = read_int(dut.strobe_o), exp.strobe.get(cycle)
-        differs(cycle, "strobe_o", strobe, int(frame is not None))
-        if strobe and frame is not None:
-            differs(cycle, "strobe par/framing/brk",
-                    (read_int(dut.par_err_o), read_int(dut.framing_o), read_int(dut.brk_o)),
-                    (frame.parity_err, frame.stop1_err, frame.brk))
-        done, frame = read_int(dut.done_o), exp.done.get(cycle)
-        differs(cycle, "done_o", done, int(frame is not None))
-        if done:
-            rec.done.append(cycle)
-            if frame is not None:
-                differs(cycle, "done_good_o", read_int(dut.done_good_o), frame.good)
-        data_done, frame = read_int(dut.data_done_o), exp.data_done.get(cycle)
-        differs(cycle, "data_done_o", data_done, int(frame is not None))
-        if data_done and frame is not None:
-            differs(cycle, "data_o", read_int(dut.data_o), frame.data)
-        valid = read_int(dut.frame_valid_o)
-        differs(cycle, "frame_valid_o", valid, exp.valid[cycle])
-        if valid:
-            got = Frame.unpack(read_int(dut.frame_o))
-            if exp.valid[cycle]:
-                differs(cycle, "frame_o", got, frame_of(exp.shown[cycle]))
-            if exp.ready[cycle]:
-                rec.frames.append(got)
-    await FallingEdge(dut.clk_i)
+    await drive(dut, exp, label, rec=rec)
     return rec
 
 
