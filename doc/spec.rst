@@ -1802,15 +1802,17 @@ property                      unit           proof         meaning; RTL assertio
                                                            ``push_capt``;
                                                            ``a_flush_end_nothing_in_flight``
 ``p_active_change_at_idle``   channel        PDR           the active configuration changes only after a
-                                                           cycle at an idle point (HUNT, BREAK_WAIT,
-                                                           LINE_WAIT); ``a_active_change_at_idle`` with
+                                                           cycle in HUNT, BREAK_WAIT or LINE_WAIT;
+                                                           ``a_active_change_at_idle`` with
                                                            ``a_idle_at_idle_point``
 ``p_active_held``             channel        PDR           it changes only on an adoption; ``a_active_held``
 ``p_adopt_at_idle``           channel        PDR           an adoption that changes the settings (the
                                                            receiver's ``adopt_i``, the matcher's
                                                            ``clear_i``) needs the pending flag and the idle
                                                            flag; ``a_change_at_idle``
-``p_idle_flag_at_idle_point`` channel        PDR           the receiver's idle flag only at an idle point;
+``p_idle_flag_at_idle_point`` channel        PDR           the receiver's idle flag only in HUNT,
+                                                           BREAK_WAIT or LINE_WAIT (the 8x exception of
+                                                           section 2.3 is not part of the proof);
                                                            ``a_idle_at_idle_point`` (``ot_uart_rx``)
 ``p_clear_only_on_change``    channel        k-ind. 4      an unchanged adoption never clears the trigger
                                                            history: the matcher's ``clear_i`` always comes
