@@ -2468,7 +2468,7 @@ def t3_seven_pulse(grid, combo, sync_edges):
     return first, covered
 
 
-async def t3_not_as_sent(bench, period, bit_ps, starts, expected, key):
+async def t3_seven_not_as_sent(bench, period, bit_ps, starts, expected, key):
     """Three bit times on (the last frame's record), the indices of the
     frames sent whose records (t3_received, by the spans of their start
     edges ``starts``) are not exactly the one ``expected``, and their
@@ -2563,7 +2563,7 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
         role, _, covered, _, bit0 = described[index]
         return role, covered, bit0
 
-    wrong, wrong_by = await t3_not_as_sent(bench, period, bit_ps, starts, expected, wrong_key)
+    wrong, wrong_by = await t3_seven_not_as_sent(bench, period, bit_ps, starts, expected, wrong_key)
     label = f"T3 seven-sample start bit {OS}x, P {period:.3f}"
     pulse_frames = sum(1 for item in described if item[1] is not None)
     dut._log.info("%s: %d places in the tick pattern with a start bit of %d tick samples "
@@ -2768,7 +2768,7 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
                         short_run += 1
                         late_long += bit0 == 1 and pulse_edge
                 earliest = behind_sync[10] + gap
-    wrong, wrong_by = await t3_not_as_sent(
+    wrong, wrong_by = await t3_seven_not_as_sent(
         bench, period, bit_ps, starts, expected,
         lambda index: (described[index][0],) + described[index][2])
     label = f"T3 seven-sample start bit behind a stop-bit pulse {OS}x, P {period:.3f}"
