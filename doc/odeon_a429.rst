@@ -447,10 +447,10 @@ bits, reset 0) with its flag ``ref32`` (reset 0)::
 So in the 32nd leading edge's cycle ``span`` is the number of cycles from
 the word's first leading edge to its 32nd, S = 31 Ybar + error, with Ybar
 the word's mean bit time, and ``ref32`` says the last word reached its 32nd
-leading edge with S measured. ``ref32`` is 1 at a start only after a
-complete word or one that went on past 32 bits: every other way out of a
-word with 32 leading edges (swap, the invalid state, a stuck band) goes to
-SYNC, which clears ``ref_ok``.
+leading edge with S measured. ``ref32`` is 1 at a checked start (``ref_ok``
+1) only after a complete word or one that went on past 32 bits: every
+other way out of a word with 32 leading edges (swap, the invalid state, a
+stuck band) goes to SYNC, which clears ``ref_ok``.
 
 *The check.* In a start cycle by ``lead``, with M the margin of the active
 speed (``GapMrgHs`` = 120 cycles, 2.4 us; ``GapMrgLs`` = 520 cycles,
@@ -665,8 +665,10 @@ at or before the time base of the cycle in which it is stored.
 flag         set when                                                         condition cycle
 ============ ================================================================ =================
 ``par_err``  32 bits received and their XOR is 0 (odd parity expected)        end cycle
-``gap_err``  ``bt < gap_min`` at the word's first leading edge, with a        start cycle
-             previous word's bit as reference (``ref_ok``)
+``gap_err``  the gap short at the word's first leading edge, with a           start cycle
+             previous word's bit as reference (``ref_ok``): under five of
+             its measured bit times less M after a word of 32 leading
+             edges, under ``gap_min`` after a shorter one (section 4.3)
 ``win_err``  a pulse or bit time out of its window, a band to band change,    the edge or
              a pulse lasting ``null_max``                                     timer cycle
 ``cut``      a level inside the word lasted ``null_max`` cycles               end cycle
@@ -785,7 +787,7 @@ bits    field        meaning
 42:40   channel      channel number
 43      speed        speed the word was decoded with (0 high, 1 low)
 44      par_err      parity wrong (32 bits received)
-45      gap_err      gap before the word under ``gap_min``
+45      gap_err      gap before the word short (section 4.3, either rule)
 46      win_err      some pulse or bit time out of its window
 47      cut          cut short by a level of ``null_max`` cycles
 48      over         first bit within ``null_max`` of the previous word's end
