@@ -1202,6 +1202,15 @@ and DECERR), and an independent encoder of the driver's words as a check of
 the items in memory. Every random test has a fixed, named seed. Builds use
 random initial state and assertions on.
 
+``make test`` runs four of these tests: the word receiver's unit tests
+``test_a429_word_rx`` (random symbol streams, the windows) and
+``test_a429_word_rx_gap`` (the gap check's reference after every way a
+word ends, each threshold one below and at its boundary), and the short
+top-level tests ``test_a429_gap_ref`` (that reference at the ports, with
+the gap trigger) and ``test_a429_held`` (every way a word ends, each word
+stored once as sent, all channels ending in one cycle). The others are
+not in the suite yet (README, known issues).
+
 =============================== ========================================================
 cover point                     meaning
 =============================== ========================================================

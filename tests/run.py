@@ -44,13 +44,17 @@ import xml.etree.ElementTree as ET
 import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-# tests/dht and tests/a429 are not in the suite yet: their target benches
-# need far more simulation time than CI has (README, known issues).
+# tests/dht and tests/a429 are not in the suite as folders: their target
+# benches need far more simulation time than CI has (README, known issues).
 TEST_DIRS = [ROOT / "tests" / folder for folder in ("unit", "top", "spi", "i2c")]
-# Single test files of those folders that are in the suite: short ones,
+# Single test files of those two folders that are in the suite: short ones,
 # none of the target measurements.
-TEST_FILES = [ROOT / "tests" / "dht" / name for name in ("test_dht_line_filter.py",
-                                                      "test_dht_lone_pulse.py")]
+TEST_FILES = ([ROOT / "tests" / "dht" / name for name in ("test_dht_line_filter.py",
+                                                       "test_dht_lone_pulse.py")]
+              + [ROOT / "tests" / "a429" / name for name in ("test_a429_word_rx.py",
+                                                          "test_a429_word_rx_gap.py",
+                                                          "test_a429_gap_ref.py",
+                                                          "test_a429_held.py")])
 KNOWN = ROOT / "tests" / "known_failures.txt"
 # OT_BUILD_DIR moves the builds, so that several checkouts or runs can share a machine.
 BUILD_ROOT = pathlib.Path(os.environ.get("OT_BUILD_DIR", ROOT / "build")) / "test"

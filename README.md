@@ -68,17 +68,22 @@ seconds (it merged the data `make test` wrote). On a two-core machine that
 CPU time is about 72 minutes of wall time if both cores stay busy; a run on
 two cores was not made. Of `tests/dht` only the line filter's unit test
 (`test_dht_line_filter`) and a short top-level test of pulses of about the
-filter's length (`test_dht_lone_pulse`) are in the suite; its other tests
-and those of `tests/a429` are not (known issues).
+filter's length (`test_dht_lone_pulse`) are in the suite, and of
+`tests/a429` the word receiver's two unit tests (`test_a429_word_rx`,
+`test_a429_word_rx_gap`) and two short top-level tests
+(`test_a429_gap_ref`, `test_a429_held`); their other tests are not
+(known issues).
 
 * `make lint`: Verilator `--lint-only -Wall` on every unit as top, slang with
   `-Wextra -Werror` on each block's file list, Verible's format check on all
   SystemVerilog in `rtl/`, `tests/` and `formal/`.
 * `make test`: all unit and top-level tests of the blocks in `tests/unit`,
-  `tests/top`, `tests/spi` and `tests/i2c`, and `test_dht_line_filter` and
-  `test_dht_lone_pulse` of `tests/dht` (not yet the other tests of
-  `tests/dht` nor those of `tests/a429`: known issues; `tests/run.py`
-  lists the single files of those folders that are in the suite), built with
+  `tests/top`, `tests/spi` and `tests/i2c`, `test_dht_line_filter` and
+  `test_dht_lone_pulse` of `tests/dht`, and `test_a429_word_rx`,
+  `test_a429_word_rx_gap`, `test_a429_gap_ref` and `test_a429_held` of
+  `tests/a429` (not yet the other tests of those two folders: known issues;
+  `tests/run.py` lists the single files of those folders that are in the
+  suite), built with
   Verilator `--coverage-line --coverage-user` and the cover-point bind
   modules, so that `make coverage` can use their data; `python3
   tests/run.py FILTER` runs those whose name contains FILTER (with coverage
@@ -255,5 +260,6 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
 - odeon-i2c: with `bus_timeout` 0 a bus stuck inside a transaction holds a changing apply until its STOP (a disable is adopted at once in any state); a filter-length change blinds the decoder for 8 cycles; a spike next to an edge moves that event's timestamp by up to 3 clocks; spikes on both lines at one edge, or two spikes on one line within 2L + 1 samples, are outside the spike margins (`doc/odeon_i2c.rst` 4.3); traffic after an Hs-mode master code is not decoded.
 - cocotbext-i2c 0.1.2 runs SCL at half the rate asked for and leaves half a bit of bus-free time after its STOP, so the bench waits between its transactions; the minimum-timing traffic of I1 and I2 comes from the bench's own driver.
-- odeon-dht and odeon-a429 are in RTL with their specs, models and tests, but their tests are not in `make test` yet (of odeon-dht's, only `test_dht_line_filter` and `test_dht_lone_pulse`): their target benches are too slow (odeon-dht's D1 needs about 25 CPU-hours at the bench's 30,000 clocks a second, odeon-a429's A1 about 1.5 to 2 CPU-hours per low-speed extreme), so D1 to D3 and A1 to A3 are not measured by the suite (outside it: one D1 slice of 800 DHT22 readings with 0 errors, and a 20-word A1 trial, on earlier RTL); neither block has coverage, formal proofs, mutants or layout (only `make synth`).
+- odeon-dht and odeon-a429 are in RTL with their specs, models and tests, but most of their tests are not in `make test` yet (of odeon-dht's, only `test_dht_line_filter` and `test_dht_lone_pulse`; of odeon-a429's, only the word receiver's unit tests `test_a429_word_rx` and `test_a429_word_rx_gap`, and the short top-level tests `test_a429_gap_ref`, the gap check's reference after every way a word ends, and `test_a429_held`, every way a word ends stored once as sent): their target benches are too slow (odeon-dht's D1 needs about 25 CPU-hours at the bench's 30,000 clocks a second, odeon-a429's A1 about 1.5 to 2 CPU-hours per low-speed extreme), so D1 to D3 and A1 to A3 are not measured by the suite (outside it: one D1 slice of 800 DHT22 readings with 0 errors, and a 20-word A1 trial, on earlier RTL); neither block has coverage, formal proofs, mutants or layout (only `make synth`).
+- odeon-a429: `test_a429_smoke` variant n8 (outside the suite) fails its check against the words sent, on channels 4 and 7, while memory equals the model: at PRE_DEPTH 8 the pre-trigger buffer keeps the newest four items (`doc/spec.rst` 7.5), so the first word of those two channels is rightly not stored, and the check expects every word sent; a fault of the test, not yet mended.
 - odeon-dht: runs of the verifier's tests outside the suite found a reader unit-test mismatch not yet diagnosed, and the model still on the DHT11 windows from before the review fix; both open.
