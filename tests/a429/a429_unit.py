@@ -6,6 +6,8 @@ import random
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, Timer
 
+from model.a429_model import NULL
+
 
 class UnitBench:
     def __init__(self, dut, seed):
@@ -48,3 +50,15 @@ class UnitBench:
     async def next_cycle(self):
         await FallingEdge(self.dut.clk_i)
         self.cycle += 1
+
+
+def word_rx_idle(dut):
+    """The drive of oa_word_rx's inputs at rest, for its unit tests' resets:
+    NULL, settings 0 (disabled), no strobe, time base 0."""
+    def drive():
+        dut.sym_i.value = NULL
+        dut.cfg_i.value = 0
+        for name in ("change_i", "pat_hit_i", "arm_start_i", "capture_i", "fire_i", "ready_i"):
+            getattr(dut, name).value = 0
+        dut.ts_i.value = 0
+    return drive

@@ -19,7 +19,7 @@ BUILD = {
 
 import cocotb
 
-from a429_unit import UnitBench
+from a429_unit import UnitBench, word_rx_idle
 from model.a429_model import (BAD, FILT_LEN, NULL, ONE, ZERO, ChCfg, HeldWord, WordRx, clamp,
                               GAP, INV, PULSE, RZ, SYNC)
 
@@ -78,12 +78,7 @@ async def random_streams(dut):
     rng = bench.rng
     model = WordRx()
 
-    def drive_idle():
-        dut.sym_i.value = NULL
-        dut.cfg_i.value = 0
-        for name in ("change_i", "pat_hit_i", "arm_start_i", "capture_i", "fire_i", "ready_i"):
-            getattr(dut, name).value = 0
-        dut.ts_i.value = 0
+    drive_idle = word_rx_idle(dut)
     await bench.start(drive_idle)
     cfg = random_cfg(rng)
     cfg.enable = 1
@@ -211,12 +206,7 @@ async def windows_and_timers(dut):
     bench = UnitBench(dut, "word_rx_windows")
     model = WordRx()
 
-    def drive_idle():
-        dut.sym_i.value = NULL
-        dut.cfg_i.value = 0
-        for name in ("change_i", "pat_hit_i", "arm_start_i", "capture_i", "fire_i", "ready_i"):
-            getattr(dut, name).value = 0
-        dut.ts_i.value = 0
+    drive_idle = word_rx_idle(dut)
     await bench.start(drive_idle)
     cfg = clamp(ChCfg(enable=1, bit_min=80, bit_max=120, pulse_min=40, pulse_max=60,
                       null_max=150, gap_min=400, trig_en=0x3F))

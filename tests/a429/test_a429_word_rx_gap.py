@@ -34,7 +34,7 @@ import random
 
 import cocotb
 
-from a429_unit import UnitBench
+from a429_unit import UnitBench, word_rx_idle
 from model.a429_model import BAD, FILT_LEN, NULL, ONE, ZERO, ChCfg, HeldWord, WordRx, clamp
 
 # The spec's figures, taken from its text (4.3, 4.5), not from the model.
@@ -275,12 +275,7 @@ async def run_plan(bench, plan, cfg):
     dut = bench.dut
     model = WordRx()
 
-    def drive_idle():
-        dut.sym_i.value = NULL
-        dut.cfg_i.value = 0
-        for name in ("change_i", "pat_hit_i", "arm_start_i", "capture_i", "fire_i", "ready_i"):
-            getattr(dut, name).value = 0
-        dut.ts_i.value = 0
+    drive_idle = word_rx_idle(dut)
 
     def drive_constant():
         dut.cfg_i.value = cfg.flat()
