@@ -187,6 +187,20 @@ class A429Bench:
         """Cycle at whose end a raw change at t_ps is first sampled."""
         return int(t_ps - self.t_release - PERIOD_PS // 2) // PERIOD_PS + 1
 
+    def last_arm(self, chain):
+        """The cycle of the last arm the bench set, checked against the
+        model chain's reading of it."""
+        arm = [cycle for cycle, value in self.arm_log if value][-1]
+        assert chain.arms[-1] == arm, f"bench: arm in cycle {chain.arms[-1]}, set in {arm}"
+        return arm
+
+    def ts_of(self, t_ns, arm):
+        """The timestamp of a word whose first level change is driven at
+        t_ns: the time base is 0 in the cycle after the arm (doc/spec.rst
+        7.2), and a word names the cycle at whose end its first change was
+        sampled (doc/odeon_a429.rst 4.5)."""
+        return self.sample_cycle(self.pin_ps(t_ns)) - arm - 1
+
     def cycle_now(self):
         return self.input_cycle(get_sim_time("ps"))
 

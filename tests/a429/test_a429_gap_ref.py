@@ -372,8 +372,7 @@ async def gap_reference(dut):
 
     chain, records, lines = await capture(bench, chans, fill, glb=PULSE_RING, speed=HIGH)
     # the arm the bench set, not the model's reading of it
-    arm = [cycle for cycle, value in bench.arm_log if value][-1]
-    assert chain.arms[-1] == arm, f"bench: arm in cycle {chain.arms[-1]}, set in {arm}"
+    arm = bench.last_arm(chain)
     by_ch = {}
     for head, data, _, _ in split(records):
         by_ch.setdefault(head.channel, []).append((head, data))
@@ -386,13 +385,9 @@ async def gap_reference(dut):
             f"channel {channel}: {len(got)} items in memory, {len(script.expect)} expected"
         for (head, data), exp in zip(got, script.expect):
             gap_err, over, gap, null = oracle.flags(script, exp)
-            # the time base is 0 in the cycle after the arm (doc/spec.rst 7.2);
-            # the item names the cycle at whose end its first level change
-            # was sampled (section 4.5)
-            ts = oracle.sample(exp.t_start) - arm - 1
-            want = {"ts": ts, "speed": 0, "par_err": 0, "gap_err": gap_err,
-                    "win_err": exp.win_err, "cut": exp.cut, "over": over, "inv": exp.inv,
-                    "hit": gap_err}
+            want = {"ts": bench.ts_of(exp.t_start, arm), "speed": 0, "par_err": 0,
+                    "gap_err": gap_err, "win_err": exp.win_err, "cut": exp.cut, "over": over,
+                    "inv": exp.inv, "hit": gap_err}
             have = {name: getattr(head, name) for name in want}
             assert have == want and (data.word, data.count) == (exp.word, exp.count), \
                 (f"channel {channel}, {exp.what} (gap {gap}, NULL {null}, rule "

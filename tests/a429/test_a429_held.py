@@ -237,13 +237,7 @@ async def held_word_ends(dut):
         assert sent_bad == listed, f"bench: channel {c} sent bad parity in {sent_bad}"
 
     # the independent check
-    arm = [cycle for cycle, value in bench.arm_log if value][-1]
-    assert chain.arms[-1] == arm, f"bench: arm in cycle {chain.arms[-1]}, set in {arm}"
-
-    def ts_of(t_ns):
-        # the time base is 0 in the cycle after the arm; the item names the
-        # cycle at whose end its first level change was sampled (4.5)
-        return bench.sample_cycle(bench.pin_ps(t_ns)) - arm - 1
+    arm = bench.last_arm(chain)
 
     stored = {c: [] for c in range(N_CH)}
     for head, data, _, _ in split(records):
@@ -258,8 +252,8 @@ async def held_word_ends(dut):
             # is dropped
             hit = int((c == 0 and item.count == 32)
                       or (c == PAR_CH and item.flags["par_err"] == 1))
-            exp = (ts_of(item.t_ns), SPEED_HIGH, item.count, item.word, item.flags, hit, hit,
-                   0, 0)
+            exp = (bench.ts_of(item.t_ns, arm), SPEED_HIGH, item.count, item.word, item.flags,
+                   hit, hit, 0, 0)
             have = (head.ts, head.speed, data.count, data.word,
                     {name: getattr(head, name) for name in FLAG_NAMES}, head.hit,
                     head.trigger, head.lost, head.lost_count)
