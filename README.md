@@ -59,14 +59,18 @@ then runs the test command:
 
     make lint test elab coverage formal mutants
 
-Measured once in a fresh clone with an empty HOME on this project's
-8-core machine, with a netlist check and another test run beside it:
-`.ci/run` passed in 21 min 32 s of wall time and 144 minutes of CPU time
-(8,172 s user + 475 s system, by `/usr/bin/time`), most of it `make test`
-(654 cases passed, no known failure listed); `make coverage` took
-seconds (it merged the data `make test` wrote). On a two-core machine that
-CPU time is about 72 minutes of wall time if both cores stay busy; a run on
-two cores was not made. Of `tests/dht` only the line filter's unit test
+Measured in a fresh clone with an empty HOME on this project's 8-core
+machine, with nothing else running: `.ci/run` passed in 32 min 12 s of
+wall time and 218 minutes of CPU time (12,575 s user + 479 s system, by
+`/usr/bin/time`), most of it `make test` (688 cases passed, no known
+failure listed); `make coverage` took seconds (it merged the data `make
+test` wrote). On a two-core machine that CPU time is about 109 minutes of
+wall time if both cores stay busy. On two cores (another fresh clone of the
+same commit on this machine, `taskset -c 0,1`, so `nproc` gives 2) `.ci/run`
+passed in 1 h 56 min
+13 s of wall time (13,162 s user + 474 s system), `make lint` and `make
+test` 1 h 44 min of it: inside CI's two-hour limit by under four minutes
+(known issues). Of `tests/dht` only the line filter's unit test
 (`test_dht_line_filter`) and a short top-level test of pulses of about the
 filter's length (`test_dht_lone_pulse`) are in the suite, and of
 `tests/a429` the word receiver's two unit tests (`test_a429_word_rx`,
@@ -254,7 +258,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 165 minutes, about 83 minutes on a two-core machine, measured on eight cores with a layout beside it (24 minutes' wall time); no run on two cores was made. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's CPU time is about 218 minutes, about 109 minutes on a two-core machine if both cores stay busy, measured on eight cores with nothing beside it (32 minutes' wall time; the run before, on the previous release's tests, took 165 CPU-minutes with a layout beside it, and the four odeon-a429 test files added since take about 5 CPU-minutes with their builds; the rest of the difference was not traced). On two cores `.ci/run` passed in 1 h 56 min of wall time, under four minutes inside CI's two-hour limit, not well inside it: the suite needs to be made shorter or its builds and runs cheaper. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
