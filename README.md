@@ -67,8 +67,7 @@ failure listed); `make coverage` took seconds (it merged the data `make
 test` wrote). On a two-core machine that CPU time is about 109 minutes of
 wall time if both cores stay busy. On two cores (another fresh clone of the
 same commit on this machine, `taskset -c 0,1`, so `nproc` gives 2) `.ci/run`
-passed in 1 h 56 min
-13 s of wall time (13,162 s user + 474 s system), `make lint` and `make
+passed in 1 h 56 min 13 s of wall time (13,162 s user + 474 s system), `make lint` and `make
 test` 1 h 44 min of it: inside CI's two-hour limit by under four minutes
 (known issues). Of `tests/dht` only the line filter's unit test
 (`test_dht_line_filter`) and a short top-level test of pulses of about the
