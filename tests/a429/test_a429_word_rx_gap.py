@@ -287,7 +287,6 @@ async def run_plan(bench, plan, cfg):
     await bench.start(drive_idle)
     drive_constant()
     pending = None
-    ts = 0
     ends = []
     design_ends = []
     loaded = False             # the model loaded a held word in the cycle before
@@ -300,7 +299,6 @@ async def run_plan(bench, plan, cfg):
             await bench.reset(drive_idle)
             model.reset()
             drive_constant()
-            ts = 0
             continue
         _, sym, cycles = item
         dut.sym_i.value = sym
@@ -308,6 +306,8 @@ async def run_plan(bench, plan, cfg):
             idle, edges = model.front(sym, cfg)
             change = int(pending is not None and bool(idle))
             ready = model.valid
+            # the time base counts the cycles since the (last) reset
+            ts = bench.cycle
             dut.ts_i.value = ts
             dut.change_i.value = change
             dut.ready_i.value = ready
@@ -325,7 +325,6 @@ async def run_plan(bench, plan, cfg):
             loaded = out.get("new_wd") is not None
             if loaded:
                 ends.append(out["new_wd"])
-            ts += 1
             await bench.next_cycle()
             if change:
                 cfg = pending
