@@ -447,7 +447,9 @@ HUNT
   counts as in START (``tcnt`` wrapping at OS - 1 on its way to HALF-1), and
   the tick on which START would take the re-qualification (``tcnt ==
   HALF-1``) takes it there: if it reads 1 it is a false start (``defer``
-  clears, nothing starts, the idle count clears); else the frame starts in
+  clears, nothing starts, the idle count clears; a long start with its
+  start edge in reserve starts straight to DATA placed for that edge
+  instead, "Long start"); else the frame starts in
   that cycle straight to DATA with ``tcnt <= 0`` and bit index 0, a vote
   left to the next clock sample settling as in START. Any other such cycle
   that is not an adoption cycle starts the frame, to START with ``tcnt``
@@ -470,7 +472,9 @@ START
   ``tcnt <= 0`` and bit index 0; else **false start**: back to HUNT, nothing
   is recorded, no trigger, no history change (at OS = 8 a vote decided by
   the next clock sample can turn the DATA into a false start one cycle
-  later, below). Otherwise ``tcnt++``.
+  later, and a long start that keeps its start edge in reserve goes on to
+  DATA placed for that edge instead, below, "Long start"). Otherwise
+  ``tcnt++``.
 
 DATA
   On a tick with ``tcnt == OS-1``: sample ``bv`` as data bit *i* (LSB
@@ -613,8 +617,8 @@ for j = 0 or 1, ``n[j] != v``::
     lead  = est - 2                           (read in the cycle that places the start)
 
 with ``age`` and ``next_age`` read capped at 7 (``min(age, 7)``) in ``base``,
-``bound`` and ``est``; the long start (below) reads ``lbase`` and
-``lbound``, the same two expressions of the ages as they are.
+``bound`` and ``est``. The long start (below) reads ``lbase = next_age``
+as it is, not capped, in place of all three.
 
 This is section 4.2's extra clock sample: three votes of one level count as
 a majority only when that level also held on the clock before the first of
@@ -738,7 +742,8 @@ Margins derived from it, in ticks, for one pulse under two ticks per frame
   behind a clean stop bit or one with a pulse, is therefore placed within
   the -1..0 that bit allows; a frame whose pulse lies in its start bit has
   clean data bits. A start bit whose pulse keeps the filter from
-  passing its low level starts on the long start (below), placed for *Y*.
+  passing its low level starts on the long start (below), placed for its
+  own edge, whichever row of the table above its start edge falls in.
 * On a clean line the vote across one edge equals its middle sample (index
   4, taken 4 to 5 ticks after the edge), so the rate tolerance is that of a
   single sample placed there.
@@ -767,19 +772,21 @@ passed:
   low run that began while the channel was disabled leaves it clear, and is
   no start bit: see HUNT), and 0 in every other cycle.
 * A cycle in HUNT with ``enable``, no ``defer``, ``line == 1``,
-  ``long_start`` and ``lbase`` at most 7 (so that the edge it follows lies
-  within the bit count, exactly: the ages saturate only at 15) is a **long
-  start** if its re-qualification (below) holds; in an adoption cycle it
-  is deferred as above. A cycle with ``line == 0`` starts as above,
-  whatever ``long_start``.
+  ``long_start`` and ``lbase`` at most 7 (``lbase = next_age``, below; the
+  ages saturate only at 15) is a **long start** if its re-qualification
+  (below) holds; in an adoption cycle it is deferred as above. A cycle
+  with ``line == 0`` starts as above, whatever ``long_start``.
 
 On a low run that the line keeps, with the increment constant since the
 generator's last tick before the run, the filter flips no later than the
-first tick at or after the cycle in which ``long`` first holds: the run then covers three tick samples and a clock beyond them. So a long start comes
+first tick at or after the cycle in which ``long`` first holds: the run then
+covers three tick samples and a clock beyond them. So a long start comes
 only for a run that ended before the filter passed it, in the cycle after
 the third tick at or after the run's first clock, where a clean start bit's
-flip would come. It places the samples for *Y*, the edge the estimate
-follows, without the bounds of ``est``: with ``lbase`` as above,
+flip would come: the run's first tick is two ticks before the arming tick.
+The samples are placed for *Y*, the start bit's own edge, without the bounds
+of ``est`` and without the table of *Y* above: with ``lbase`` the ticks
+since *Y*,
 
 * ``lbase`` 5 or less: go to START with ``tcnt <= lbase - 2`` (``lead`` for
   ``est = lbase``, wrapped as above when negative); the re-qualification
@@ -789,27 +796,61 @@ follows, without the bounds of ``est``: with ``lbase`` as above,
   Y + 6 was 0; if it was 1, nothing starts. For ``lbase`` 6 that is the
   arming tick's sample (``hist[0]``), after which the run may have ended;
   for 7 it is the tick before the arming one, which the long run covers (it
-  began at least two ticks before the arming tick), so only ``lbase`` 6 is
-  checked. Such a start is not an idle point (HUNT).
+  began two ticks before the arming tick), so only ``lbase`` 6 is checked.
+  Such a start is not an idle point (HUNT).
 
-``shift`` is ``lbound - lbase``. The start is a HUNT→START cycle for every
-other rule that names one (the timestamp of section 4.4, ``stale``, the idle
-count and the gap flag).
+``shift`` is 0: the samples lie at *Y*, and the frame behind is judged
+against its stop bit placed there. The start is a HUNT→START cycle for
+every other rule that names one (the timestamp of section 4.4, ``stale``,
+the idle count and the gap flag).
 
-Which edge *Y* is: where the long run began on the start edge (the low run
+Which edge *Y* is. The long run began on the start bit's edge (the low run
 before the pulse is long, as it always is at tick periods of three clocks or
-more), its third tick is A + 2 and ``base`` is 2, the timing of a clean
-start. Where the low run before the pulse is not long, the run after it is
-(it lasts more than three tick periods): it began at the pulse's end, the
-pulse covered the start bit's third to fifth tick samples, and for a start
-edge after the stop bit the long start comes after tick A + 7 with ``lbase``
-7; the re-qualification sample A + 6 lies in that run. Behind a low pulse in
-the previous frame's stop bit (the first row above) *Y* is *B*, the frame's
-own start edge; behind one on the stop reference tick or the tick after it
-(the second row) ``lbase = max(next_age, age - 2)`` follows *B* as well
-where the pulse's edge lies a tick or two before it, also when ``age`` has
-passed 7 by the arming tick (a long start after tick B + 7, where the run
-before the pulse is not long).
+more; the run's third tick is Y + 2) or at the pulse's end (the run before
+the pulse is not long, so the run after it is: it lasts more than three tick
+periods; the pulse covered the start bit's third to fifth tick samples, so
+the run's first tick is Y + 5 and its third Y + 7). The start bit's edge is
+a falling edge that the edge register takes (the start edge, *A*) or, behind
+a low pulse in the previous frame's last stop bit whose edge the register
+took, the next edge *B* (section 4.3, ``next_age``; the pulse's high end is
+too short to release the lock, and the start bit's edge comes on a high
+filtered line). A pulse in the stop bit gives no start edge that the line
+can tell from the start bit's own at the arm, wherever it lies in that bit
+and however much idle line follows it, so the long start does not judge the
+start edge against *S*. Instead:
+
+* behind a clean stop bit, with the run beginning on *A*: there is no next
+  edge, ``next_age == age == 2``;
+* behind a stop pulse, with the run beginning on *B*: ``next_age == 2``;
+* behind a stop pulse, with the run beginning at the pulse's end, a third
+  falling edge after *B*, which ``next_age`` does not follow:
+  ``next_age == 7``, a start to DATA whose re-qualification sample Y + 6
+  lies in the run;
+* behind a clean stop bit, with the run beginning at the pulse's end: that
+  end is the next edge, ``next_age == 2``, and *Y* is *A*, five ticks
+  before it, ``age == 7``.
+
+So ``lbase = next_age`` in every case but the last, whose ages a stop pulse
+five ticks before *B* with the run beginning on *B* also gives (a pulse of
+two or three tick samples and the rest of the stop bit, and any idle line,
+over three or two). Neither can be told at the arm. A long start to START
+with ``lbase == 2`` and ``age == 7`` is placed for *B* and keeps *A* in
+reserve (``long_alt``, reset 0: set in the cycle that places such a start,
+cleared at its re-qualification tick and in any cycle that leaves neither
+START nor a deferral pending). Its re-qualification, on tick B + 6, votes
+the tick samples B + 2 .. B + 6: for a start bit on *B* the pulse on its
+third to fifth samples, from the clock of the first to that of the third,
+and two low samples, a bare run voted 0; for a start bit on *A* data bit 0's
+first five samples, all 1, as data bit 0 is high where the filter has not
+passed the start bit. A re-qualification with ``long_alt`` that reads 1 at
+its tick (not a newest run left to the next clock sample) is therefore no
+false start: the frame goes on placed for *A*, to DATA with ``tcnt <= 5``
+(tick B + 6 is tick A + 11) and bit index 0, in START and in a deferral
+alike (that deferral's re-qualification tick is not an idle point, as for
+any deferral, HUNT). A 1 left to the next clock sample is a false start as
+for any start. The timestamp and staleness are those the start took (the
+edge register, section 4.4), the same for either placement, and so is the
+gap flag.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,
@@ -872,9 +913,12 @@ never flips the filter, never moves the timestamp either; later edges (a
 glitch inside the frame) never move it; and a real start edge that falls
 while a false start is being rejected, after a high level that the filter
 would pass, is the one the next frame takes. A low pulse
-less than three ticks before the real edge makes the pulse's edge the start
-edge and the frame's timestamp; at OS = 8 the frame's samples still follow
-the real edge (section 4.3).
+before the real edge with less high line between them than releases the
+lock (three tick samples and one clock more: so a pulse less than three
+ticks before it, and one late in the previous frame's stop bit with little
+or no idle line after it) makes the pulse's edge the start edge and the
+frame's timestamp; at OS = 8 the
+frame's samples still follow the real edge (section 4.3).
 
 The record's timestamp is that value minus ``TsSyncLatency`` (= 2, the
 synchronizer's latency), taken modulo 2^40 by the packer. It therefore equals
@@ -2149,6 +2193,10 @@ cp_rx_long_start             at OVERSAMPLE 8, a long start to START (``base``
                              its third to fifth tick samples), one to DATA
                              (``base`` 6 or 7), and one refused by its
                              re-qualification sample
+cp_rx_long_alt               at OVERSAMPLE 8, a long start with its start
+                             edge in reserve whose re-qualification passes on
+                             the next edge, and one that turns to the start
+                             edge, to DATA
 cp_rx_long_adopt             at OVERSAMPLE 8, a long start to START deferred
                              by an adoption cycle
 cp_rx_defer_tick             at OVERSAMPLE 8, a deferred start with a tick
