@@ -117,6 +117,10 @@ module ot_uart_rx
   logic                    start_place;  // this cycle places a start: samples, timestamp, gap
   logic                    start_to_data;  // the start in this cycle goes straight to DATA
   logic                    defer_q;  // at 8x: a deferred start's timing runs on in tcnt
+  logic                    long_alt_q;  // at 8x: a long start keeps its start edge in reserve
+  logic      [  TcntW-1:0] alt_tcnt;  // at 8x: tcnt where its re-qualification turns to that edge
+  logic                    requal_high;  // the re-qualification reads 1, settled at its tick
+  logic                    requal_alt;  // at 8x: that reading turns a long start to its start edge
   logic                    defer_begin;  // at 8x: this adoption cycle defers a start
   logic                    defer_run;  // at 8x: a deferred start is pending in this cycle
   logic                    start_firm;  // at 8x: a start straight to DATA, which nothing defers
@@ -184,8 +188,8 @@ module ot_uart_rx
   if (OVERSAMPLE == 8) begin : g_vote
     localparam int unsigned HistW = 4;
     // The ages count to 15: the estimate reads them capped at a bit's 7
-    // ticks, the long start whole, so that the edge it follows is exact
-    // when the raw start edge lies up to eight ticks before it.
+    // ticks, the long start the next age whole, so that the edge it follows
+    // is exact however far before it the raw start edge lies.
     localparam int unsigned AgeW = TcntW + 1;
     localparam int unsigned VoteW = 3;
     localparam int unsigned Votes = HistW + 1;
@@ -220,6 +224,10 @@ module ot_uart_rx
     // A long start placed for an edge this many ticks back has passed its
     // re-qualification tick and goes straight to DATA.
     localparam logic [AgeW-1:0] RequalAge = AgeW'(OVERSAMPLE / 2 + FilterDelay);
+    // A high pulse on the third to fifth tick samples of a start bit ends on
+    // a falling edge whose first tick lies this many ticks after the start
+    // bit's own.
+    localparam logic [AgeW-1:0] PulseEndAge = AgeW'(5);
 
     logic [    HistW-1:0] hist_q;  // previous tick samples, [0] newest
     logic [    HistW-1:0] phist_q;  // the clock sample before each of them
@@ -233,9 +241,7 @@ module ot_uart_rx
     logic [     AgeW-1:0] age_cap;  // the ages capped at AgeCap, for the estimate
     logic [     AgeW-1:0] next_age_cap;
     logic [     AgeW-1:0] age_late;  // age_cap - LateMax, at least 0
-    logic [     AgeW-1:0] long_age_late;  // age - LateMax, at least 0
-    logic [     AgeW-1:0] long_base;  // base_age of the whole ages, for the long start
-    logic [     AgeW-1:0] long_bound;  // bound_age of the whole ages
+    logic [     AgeW-1:0] long_base;  // ticks since the edge a long start follows
     logic [     AgeW-1:0] place_bound;  // the bound age of a start placed in this cycle
     logic [     AgeW-1:0] base_age;  // ticks since the edge the samples follow
     logic [     AgeW-1:0] bound_age;  // ticks since the edge they stay at most LateMax after
@@ -273,6 +279,8 @@ module ot_uart_rx
     logic                 long_arm;
     logic                 long_refused;  // a long start to DATA whose start bit sampled high
     logic                 long_exact;  // the edge the long start follows lies within the bit count
+    logic                 long_alt_now;  // a long start placed now keeps its start edge in reserve
+    logic                 long_alt_d;
     logic                 defer_d;
     logic                 gap_early_q;  // the gap condition where a clean flip would come
 
@@ -402,24 +410,17 @@ module ot_uart_rx
     assign age_cap = (age_q > AgeCap) ? AgeCap : age_q;
     assign next_age_cap = (next_age_q > AgeCap) ? AgeCap : next_age_q;
     assign age_late = (age_cap > LateMax) ? (age_cap - LateMax) : '0;
-    assign long_age_late = (age_q > LateMax) ? (age_q - LateMax) : '0;
 
     always_comb begin
       if (edge_in_frame_q && stop_gap_q) begin
-        base_age   = next_age_cap;
-        bound_age  = next_age_cap;
-        long_base  = next_age_q;
-        long_bound = next_age_q;
+        base_age  = next_age_cap;
+        bound_age = next_age_cap;
       end else if (edge_in_frame_q || edge_at_stop_q) begin
-        base_age   = (next_age_cap > age_late) ? next_age_cap : age_late;
-        bound_age  = age_cap;
-        long_base  = (next_age_q > long_age_late) ? next_age_q : long_age_late;
-        long_bound = age_q;
+        base_age  = (next_age_cap > age_late) ? next_age_cap : age_late;
+        bound_age = age_cap;
       end else begin
-        base_age   = age_cap;
-        bound_age  = age_cap;
-        long_base  = age_q;
-        long_bound = age_q;
+        base_age  = age_cap;
+        bound_age = age_cap;
       end
     end
 
@@ -505,22 +506,35 @@ module ot_uart_rx
     // two ticks is. On a run the line keeps, the filter flips no later than
     // the first tick after the run turns long, so a start armed on that
     // tick comes, in the next cycle on a still-high filtered line, only for
-    // a run that ended first. It is placed for the followed edge without the
-    // flip's bounds: the run, not the flip, proves the start bit. The arm
-    // needs the edge register locked: a low run that began while the
-    // channel was disabled left it unlocked, and is no start bit. The start
-    // comes in the cycle after the arm, or is deferred from it like any
-    // other.
+    // a run that ended first. It is placed for the start bit's own edge
+    // without the flip's bounds: the run, not the flip, proves the start
+    // bit. The arm needs the edge register locked: a low run that began
+    // while the channel was disabled left it unlocked, and is no start bit.
+    // The start comes in the cycle after the arm, or is deferred from it
+    // like any other.
     assign long_arm = tick_i && (state_q == RX_HUNT) && cfg_i.enable && !defer_q &&
         !start_place && edge_lock_q && (low_long_i || long_seen_q);
     assign long_start_d = long_arm;
-    // A start on a high filtered line can only be a long start. It follows
-    // the edge the estimate follows, counted in the whole ages: behind a low
-    // pulse in the previous stop bit the raw start edge can lie more than
-    // seven ticks before the arm, the frame's own edge no more.
+    // A start on a high filtered line can only be a long start. The arm
+    // comes on the third tick of the long run, which began on the start
+    // bit's edge or at the end of the pulse on its third to fifth tick
+    // samples. Behind a low pulse in the previous stop bit the start edge is
+    // the pulse's and the start bit's edge is the next edge, so the run
+    // began on it or on a third edge after it: the next age, whole, is the
+    // start bit's in both (2 or 7), and also behind a clean stop bit when
+    // the run began on the start edge (no next edge). Where the run after
+    // the pulse is long behind a clean stop bit, the next edge is the
+    // pulse's end and the start bit's edge is the start edge five ticks
+    // before it; a stop pulse five ticks before the start bit's edge gives
+    // the same ages. That start is placed for the next edge with the start
+    // edge kept in reserve: the re-qualification then votes the pulse and
+    // two low samples (a bare run, 0) of a start bit on the next edge, or
+    // five samples of data bit 0, which is high where the filter has not
+    // passed the start bit, of one on the start edge.
+    assign long_base = next_age_q;
     assign long_exact = (long_base <= AgeCap);
     assign place_age = line_i ? long_base : est_age;
-    assign place_bound = line_i ? long_bound : bound_age;
+    assign place_bound = line_i ? long_base : bound_age;
     assign start_data = line_i && (long_base >= RequalAge);
     // Past its re-qualification tick, the start bit's own sample at Y + 6
     // must have been low. For an edge seven ticks back that is the tick
@@ -528,6 +542,24 @@ module ot_uart_rx
     // is the arming tick, after which the run may have ended.
     assign long_refused = (long_base == RequalAge) && hist_q[0];
     assign long_ready = long_start_q && long_exact && !long_refused;
+    assign long_alt_now = line_i && !start_data && (long_base == FilterDelay) &&
+        (age_q == FilterDelay + PulseEndAge);
+    // Kept from the cycle that places the start to its re-qualification,
+    // in START or in a deferral.
+    assign long_alt_d = start_place ? long_alt_now :
+        (long_alt_q && !requal_sample && ((state_d == RX_START) || defer_d));
+    assign requal_alt = requal_high && long_alt_q;
+    // The re-qualification tick on the next edge is tick 11 of the start
+    // edge, five past its own re-qualification tick.
+    assign alt_tcnt = TcntW'(PulseEndAge);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        long_alt_q <= 1'b0;
+      end else begin
+        long_alt_q <= long_alt_d;
+      end
+    end
 
     // ------------------------------------------------------ deferred start
     // An adoption cycle starts no frame. The start it holds is placed there
@@ -648,6 +680,13 @@ module ot_uart_rx
     `OT_ASSERT(a_defer_begin_place, defer_begin |-> start_place && !start_detect && !start_firm)
     `OT_ASSERT(a_firm_starts, start_firm && !false_start |-> start_detect)
     `OT_ASSERT(a_long_seen_clears, tick_i |=> !long_seen_q)
+    // The start edge is kept in reserve only for a long start to START,
+    // until its re-qualification; turning to it goes to DATA on the start
+    // edge's count, bit index 0.
+    `OT_ASSERT(a_long_alt_pending, long_alt_q |-> state_q == RX_START || defer_q)
+    `OT_ASSERT(a_long_alt_placed, start_place && long_alt_now |-> long_start_q && !start_data)
+    `OT_ASSERT(a_long_alt_data,
+               requal_alt |=> state_q == RX_DATA && tcnt_q == alt_tcnt && bit_idx_q == '0)
 `endif
   end else begin : g_line
     assign samp_val     = line_i;
@@ -663,6 +702,9 @@ module ot_uart_rx
     // A start an adoption holds comes once the line is still low after it,
     // counted from that cycle like any start.
     assign defer_q      = 1'b0;
+    assign long_alt_q   = 1'b0;
+    assign alt_tcnt     = '0;
+    assign requal_alt   = 1'b0;
     assign defer_begin  = 1'b0;
     assign defer_run    = 1'b0;
     assign start_firm   = 1'b0;
@@ -687,8 +729,10 @@ module ot_uart_rx
   assign start_to_data = defer_q ? requal_sample : start_data;
   assign requal_sample = (time_state == RX_START) && tick_half_last;
   // A re-qualification left to the next clock sample goes on to DATA and
-  // turns into a false start there if that sample is high.
-  assign requal_fail = requal_sample && samp_val && !samp_late;
+  // turns into a false start there if that sample is high. At 8x a long
+  // start's 1 turns to the start edge it kept instead (requal_alt).
+  assign requal_high = requal_sample && samp_val && !samp_late;
+  assign requal_fail = requal_high && !long_alt_q;
   assign late_false_start = late_fix_q && late_start_q && sync_i;
   assign false_start = requal_fail || late_false_start;
   assign bit_sample = (state_q == RX_DATA) && tick_bit_last;
@@ -722,7 +766,9 @@ module ot_uart_rx
                  late_false_start || stop_end) begin
       tcnt_d = '0;
     end else if (tick_i) begin
-      if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
+      if (requal_alt) begin
+        tcnt_d = alt_tcnt;
+      end else if (tick_last || tick_bit_last || ((state_q == RX_BREAK_WAIT) && !line_i)) begin
         tcnt_d = '0;
       end else begin
         tcnt_d = tcnt_q + TcntW'(1);

@@ -66,6 +66,8 @@ module ot_uart_rx_cover
     input logic                             late_data,
     input logic                             late_false_start,
     input logic                             start_data,
+    input logic                             long_alt_q,
+    input logic                             requal_alt,
     input logic    [             DataW-1:0] data_q,
     input logic    [             DataW-1:0] data_late
 );
@@ -518,6 +520,20 @@ module ot_uart_rx_cover
     cover property (@(posedge clk_i) disable iff (!rst_ni) g_vote.long_start_q
                     && g_vote.long_exact && g_vote.long_refused && in_hunt && cfg_i.enable
                     && line_i);
+  end
+  // At 8x a long start that keeps its start edge in reserve (spec 4.3,
+  // "Which edge Y is"): its re-qualification on the next edge passes (a
+  // start bit on that edge, after a stop-bit pulse five ticks before it),
+  // and one reads 1 and turns to the start edge, to DATA (a start bit on
+  // the start edge, whose run after the pulse is long).
+  if (OVERSAMPLE == 8) begin : g_long_alt_next
+    cp_rx_long_alt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) long_alt_q && requal_sample
+                    && !requal_alt && !false_start);
+  end
+  if (OVERSAMPLE == 8) begin : g_long_alt_start
+    cp_rx_long_alt :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) requal_alt);
   end
   // At 8x a long start to START held by an adoption cycle: the cycle that
   // defers it places it, on a high filtered line (a long start to DATA is
