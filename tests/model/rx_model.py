@@ -34,13 +34,14 @@ IDLE_TICKS_MAX = 4095
 # ``next_age`` from that of the next edge (the first falling edge after it on
 # a high filtered line while the register is locked; without one it equals
 # ``age``); both saturate at 15, and the estimate reads them capped at 7
-# (AGE_MAX), the long start as they are. Where the start edge lies against the previous
-# frame's stop reference tick S picks the edge the samples follow (base) and
-# the one they stay at most LATE_MAX ticks after (bound): est = min(base,
-# max(4, bound - 2)), at most 5, lead = est - 2. S is the tick of the last
-# stop bit on which tcnt == OVERSAMPLE - 1 - shift, with shift = bound - est
-# of that frame (at most SHIFT_MAX): its last stop sample tick as it would
-# lie for the frame placed at its bound edge. A low pulse before the edge,
+# (AGE_MAX); the long start reads ``next_age`` alone, as it is (lbase).
+# Where the start edge lies against the previous frame's stop reference tick
+# S picks the edge the samples follow (base) and the one they stay at most
+# LATE_MAX ticks after (bound): est = min(base, max(4, bound - 2)), at most
+# 5, lead = est - 2. S is the tick of the last stop bit on which tcnt ==
+# OVERSAMPLE - 1 - shift, with shift = bound - est of that frame (at most
+# SHIFT_MAX): its last stop sample tick as it would lie for the frame placed
+# at its bound edge. A low pulse before the edge,
 # or the first start edge after an enable, can leave the filter's count short
 # of saturation and the estimate at 0 or 1. A negative lead starts tcnt at
 # OVERSAMPLE + lead, and START counts through OVERSAMPLE-1 to 0 on its way to
@@ -55,10 +56,16 @@ STOP_REF_RULES = {True: "bound", "bound": "bound", "base": "base", False: None, 
 EST_MAX = AGE_MAX - LATE_MAX
 # The 8x long start (spec 4.3): one placed for an edge this many ticks back
 # or more has passed its re-qualification tick (Y + 6) and goes to DATA; one
-# whose edge lies more than LONG_BASE_MAX ticks back (lbase, the uncapped
-# ages) does not come.
+# whose edge lies more than LONG_BASE_MAX ticks back (lbase = next_age, as
+# it is) does not come. A long start to START with lbase FILTER_DELAY and
+# ``age`` LONG_ALT_AGE is placed for the next edge B and keeps the start
+# edge A, five ticks before it, in reserve (long_alt): a re-qualification
+# that reads 1 at its tick (B + 6, which is A + 11) goes on to DATA with
+# tcnt LONG_ALT_TCNT, placed for A, instead of a false start.
 REQUAL_AGE = 8 // 2 + FILTER_DELAY
 LONG_BASE_MAX = AGE_MAX
+LONG_ALT_AGE = AGE_MAX
+LONG_ALT_TCNT = LONG_ALT_AGE - FILTER_DELAY
 LEAD_MIN, LEAD_MAX = -FILTER_DELAY, EST_MAX - FILTER_DELAY
 FILTER_MAX = 3
 NEVER = float("inf")
@@ -357,8 +364,8 @@ def start_placement(age, next_age, edge_in_frame, edge_at_stop, stop_gap, cap=AG
     after its bound edge Z (towards the flip, or towards the next edge
     where base follows it), at most SHIFT_MAX. The ages are read capped at
     ``cap`` (spec 4.3: at 7 for the estimate); ``cap`` None reads them as
-    they are, which gives the long start's (lbase, lbound) as the first
-    two."""
+    they are. The long start reads neither: it is placed for lbase =
+    next_age, as it is, with shift 0."""
     if cap is not None:
         age, next_age = min(age, cap), min(next_age, cap)
     if edge_in_frame and stop_gap:
@@ -517,6 +524,14 @@ class _RxEngine:
         self.long_arms = []
         self.long_starts = []
         self.long_refused = []
+        # The 8x long starts that keep the start edge in reserve (long_alt,
+        # spec 4.3 "Which edge Y is"): (cycle placing it, its
+        # re-qualification tick, "B": passed there, placed for the next
+        # edge; "newest": left to the next clock sample, placed for B or a
+        # false start one cycle later; "A": read 1, turned to DATA placed
+        # for the start edge), or (cycle placing it, the cycle that cleared
+        # it, "dropped") for a deferral dropped without enable.
+        self.long_alts = []
         # 8x deferred starts (spec 4.3 HUNT, "Deferred start"), one dict per
         # adoption cycle W that deferred one: place (W), end (the cycle that
         # started it, refused it or dropped it; -1 while pending), how
@@ -607,10 +622,12 @@ class _RxEngine:
         # that made age 2, in every state) and gap_due (this cycle is that
         # cycle). The 8x deferred start (spec 4.3): defer, set by the
         # adoption cycle that places a start it holds; its timing runs on in
-        # tcnt while the receiver stays in HUNT.
+        # tcnt while the receiver stays in HUNT. long_alt: the long start
+        # placed keeps its start edge in reserve, until its
+        # re-qualification tick (spec 4.3, "Which edge Y is").
         measure = LowRun() if acc is not None and self.os == 8 else None
         long_seen, long_start, gap_early, gap_due = False, False, False, False
-        defer = False
+        defer, long_alt = False, False
         frame = None
         last_adopt = -1
         if cfg_schedule is not None:
@@ -657,6 +674,16 @@ class _RxEngine:
             following = self._after_frame(stop_sample, line_now, cycle)
             self._complete(frame, cycle)
             return following
+
+        def alt_outcome(newest, bv):
+            """The re-qualification of a long start with its start edge in
+            reserve, in this cycle (spec 4.3, "Which edge Y is"): "newest"
+            (left to the next clock sample, as for any start), "B" (read 0:
+            placed for the next edge) or "A" (read 1 at the tick: to DATA
+            placed for the start edge); recorded in long_alts."""
+            outcome = "newest" if newest else "A" if bv else "B"
+            self.long_alts[-1][1:] = [cycle, outcome]
+            return outcome
 
         def second_stop(frame, stop_sample, line_now, cycle):
             """The second stop decision (spec 4.3 STOP2); returns the next state."""
@@ -728,17 +755,15 @@ class _RxEngine:
             clear = cycle in clear_set
             # -- a start straight to DATA in HUNT at 8x (spec 4.3, HUNT): a
             # deferred start on its re-qualification tick, whatever that
-            # reads, or a long start to DATA (lbase 6 or 7, its
+            # reads, or a long start to DATA (lbase = next_age 6 or 7, its
             # re-qualification holding); no idle point (spec 2.3, 4.5)
             firm = False
             if self.os == 8 and state == HUNT and cur_cfg.enable:
                 if defer:
                     firm = bool(tick) and tcnt == self.half - 1
                 elif line_now == 1 and long_start:
-                    lbase = start_placement(age, next_age, edge_in_frame, edge_at_stop,
-                                            stop_gap, cap=None)[0]
-                    firm = REQUAL_AGE <= lbase <= LONG_BASE_MAX \
-                        and not (lbase == REQUAL_AGE and hist[0])
+                    firm = REQUAL_AGE <= next_age <= LONG_BASE_MAX \
+                        and not (next_age == REQUAL_AGE and hist[0])
             if firm:
                 self.firm_cycles.append(cycle)
             # -- adoption (spec 2.3): adopt = pend & (idle | same); only a
@@ -858,12 +883,17 @@ class _RxEngine:
                     # or a false start); any other cycle without an adoption
                     # starts it to START, its tick counted
                     record = self.defers[-1]
+                    # a long start with its start edge in reserve turns to
+                    # DATA placed for that edge on a 1 read at the tick
+                    requal_alt = alt_outcome(newest, bv) if firm and long_alt else None
+                    if firm:
+                        long_alt = False
                     if not cur_cfg.enable:
                         defer, tcnt, frame = False, 0, None
                         record.update(end=cycle, how="disabled")
                         if line_now == 0:
                             new_state = LINE_WAIT
-                    elif firm and not newest and bv == 1:
+                    elif firm and not newest and bv == 1 and requal_alt != "A":
                         self.false_starts.append(cycle)
                         idle_ticks = 0
                         defer, tcnt, frame = False, 0, None
@@ -873,6 +903,8 @@ class _RxEngine:
                         new_state, tcnt, bit_index = DATA, 0, 0
                         if newest:
                             late_fix = ("start",)
+                        elif requal_alt == "A":
+                            tcnt = LONG_ALT_TCNT
                     elif holds_start:
                         if tick:
                             tcnt = (tcnt + 1) % self.os
@@ -897,16 +929,15 @@ class _RxEngine:
                         start_kind = "flip"
                     elif self.os == 8 and cur_cfg.enable and long_start:
                         # a long start on a high filtered line (spec 4.3):
-                        # placed for Y (lbase, the ages as they are), which
+                        # placed for Y, the start bit's own edge, lbase =
+                        # next_age ticks back (as it is, not capped), which
                         # must lie within the bit count; past tick Y + 6
                         # only if its tick sample was low, which for lbase 6
                         # is the arming tick's (hist[0]) and for 7 lies in
                         # the long run itself
-                        lbase = start_placement(age, next_age, edge_in_frame, edge_at_stop,
-                                                stop_gap, cap=None)[0]
-                        if lbase > LONG_BASE_MAX:
+                        if next_age > LONG_BASE_MAX:
                             pass
-                        elif lbase != REQUAL_AGE or hist[0] == 0:
+                        elif next_age != REQUAL_AGE or hist[0] == 0:
                             start_kind = "long"
                         else:
                             self.long_refused.append(cycle)
@@ -924,11 +955,14 @@ class _RxEngine:
                     # picks, moved towards the flip from one long before
                     # it, but no more than two ticks past the bound (spec
                     # 4.3), the ages capped at 7; a long start places them
-                    # for that edge itself, the ages as they are
+                    # for the start bit's own edge, lbase = next_age ticks
+                    # back, shift 0 (and keeps the start edge in reserve
+                    # where that edge may be either, long_alt)
                     if start_kind == "long":
-                        base, bound = start_placement(age, next_age, edge_in_frame,
-                                                      edge_at_stop, stop_gap, cap=None)[:2]
-                        place = base
+                        base = bound = place = next_age
+                        if next_age == FILTER_DELAY and age == LONG_ALT_AGE:
+                            long_alt = True
+                            self.long_alts.append([cycle, -1, None])
                     else:
                         base, bound, place = start_placement(age, next_age, edge_in_frame,
                                                              edge_at_stop, stop_gap)
@@ -986,11 +1020,19 @@ class _RxEngine:
             elif tick:
                 if state == START:
                     if tcnt == self.half - 1:
+                        # a long start with its start edge in reserve
+                        # (long_alt): a 1 read at the tick turns it to DATA
+                        # placed for that edge, a newest run is left to the
+                        # next clock sample as for any start
+                        requal_alt = alt_outcome(newest, bv) if long_alt else None
+                        long_alt = False
                         if newest:
                             new_state, tcnt, bit_index = DATA, 0, 0
                             late_fix = ("start",)
                         elif bv == 0:
                             new_state, tcnt, bit_index = DATA, 0, 0
+                        elif requal_alt == "A":
+                            new_state, tcnt, bit_index = DATA, LONG_ALT_TCNT, 0
                         else:
                             self.false_starts.append(cycle)
                             idle_ticks = 0
@@ -1143,6 +1185,11 @@ class _RxEngine:
                 acc.set_inc(cycle + 1, active.baud_inc)
                 next_tick = keep if keep is not None else acc.next_tick_after(cycle + 1)
 
+            # long_alt clears in a cycle that leaves neither START nor a
+            # deferral pending (its re-qualification tick cleared it above)
+            if long_alt and new_state != START and not defer:
+                long_alt = False
+                self.long_alts[-1][1:] = [cycle, "dropped"]
             if new_state != state:
                 self.state_changes.append((cycle + 1, new_state))
             # a deferred start may start in any later cycle: each is looked
@@ -1188,6 +1235,7 @@ class _RxEngine:
                 candidates.append(first + max(0, -(-behind // acc.inc)))
             following = min(candidates)
             cycle = max(cycle + 1, following) if following != NEVER else end_cycle
+        self.long_alts[:] = [tuple(item) for item in self.long_alts]
         # the filtered line the receiver saw: the filter's output, or the
         # line given
         self.line_transitions = normalize(self.line_changes) if line_levels is None \
@@ -1309,6 +1357,7 @@ class RxModel:
         self.long_arms = self.engine.long_arms
         self.long_starts = self.engine.long_starts
         self.long_refused = self.engine.long_refused
+        self.long_alts = self.engine.long_alts
         self.defers = self.engine.defers
         self.firm_cycles = self.engine.firm_cycles
         return frames
@@ -1358,8 +1407,10 @@ class UartRxModel:
         ``low_long_transitions`` holds
         the one used. ``long_arms``, ``long_starts`` and ``long_refused``
         hold the ticks arming long_start, the long starts (cycle placing
-        it, lbase, state entered) and the cycles refusing one; ``defers``
-        the deferred starts (_RxEngine.defers)."""
+        it, lbase, state entered) and the cycles refusing one;
+        ``long_alts`` the long starts with the start edge in reserve and
+        how each ended (_RxEngine.long_alts); ``defers`` the deferred
+        starts (_RxEngine.defers)."""
         self.ts_clear = sorted(set(ts_clear_cycles) | set(ts_clear_window(arm_cycles)))
         self.engine = _RxEngine(self.oversample, ACC_W, ts_of)
         schedule = sorted(cfg_schedule, key=lambda item: item[0])
@@ -1377,6 +1428,7 @@ class UartRxModel:
         self.long_arms = self.engine.long_arms
         self.long_starts = self.engine.long_starts
         self.long_refused = self.engine.long_refused
+        self.long_alts = self.engine.long_alts
         self.defers = self.engine.defers
         self.firm_cycles = self.engine.firm_cycles
         self.false_starts = self.engine.false_starts
@@ -1457,12 +1509,13 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # (spec 4.6): lprev (sync one cycle earlier), lacc (the phase in the
     # run's first cycle), lticks (ticks since, saturating at 3); the long
     # start (spec 4.3): lseen (long_seen), lstart (long_start), gearly
-    # (gap_early); defer, the 8x deferred start (spec 4.3, HUNT).
+    # (gap_early), lalt (long_alt: the start edge kept in reserve); defer,
+    # the 8x deferred start (spec 4.3, HUNT).
     regs = dict(meta=1, sync=1, sync_prev=1, acc=0, tick=0, cnt=3, line=1, fw=0, pre=(1, 1),
                 hist=(1, 1, 1, 1), phist=(1, 1, 1, 1), nhist=(1, 1), tick_q=0,
                 age=15, enew=0, nage=15, nwait=0, nnew=0,
                 einf=0, eats=0, srec=0, sgap=0, spast=0, shift=0,
-                lprev=1, lacc=0, lticks=0, lseen=0, lstart=0, gearly=0, defer=0,
+                lprev=1, lacc=0, lticks=0, lseen=0, lstart=0, gearly=0, lalt=0, defer=0,
                 fix=None, sdue=None,
                 state=HUNT, tcnt=0, bit=0, data=0, par=0, idle=0, edge=0,
                 estale=0, fstale=0, dd=0, ecyc=-1, fv=0, freg=None,
@@ -1478,6 +1531,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
     # arm long_start, the long starts (cycle, base, state entered) and the
     # cycles that refuse one.
     long_trace, phase_seen, long_arms, long_starts, long_refused = [], [], [], [], []
+    # The long starts with the start edge in reserve (as _RxEngine.long_alts).
+    long_alts = []
     # The 8x deferred starts (as _RxEngine.defers) and the HUNT cycles with
     # a start straight to DATA (idle_o 0).
     defers, firm_cycles = [], []
@@ -1574,9 +1629,9 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
             low_long = int(run_k == 3 or (run_k == 2 and regs["acc"] >= regs["lacc"]))
         long_trace.append(low_long)
         # The edge the samples follow (base) and the one they stay at most two
-        # ticks after (bound), by the start edge's place against S (8x): for
-        # the estimate the ages capped at 7 (follow, limit), for the long
-        # start as they are (lfollow, llimit).
+        # ticks after (bound), by the start edge's place against S (8x), the
+        # ages capped at 7 (follow, limit); the long start follows the next
+        # edge, next_age as it is (lbase), and is bound to it.
         def follow_of(age, nage):
             if regs["einf"] and regs["sgap"]:
                 return nage, nage
@@ -1584,15 +1639,15 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                 return max(nage, age - 2), age
             return age, age
         follow, limit = follow_of(min(regs["age"], 7), min(regs["nage"], 7))
-        lfollow, llimit = follow_of(regs["age"], regs["nage"])
+        lbase = regs["nage"]
         # A start straight to DATA in HUNT (8x): a deferred start on its
         # re-qualification tick, or a long start past its re-qualification
         # with that tick's sample low; no idle point.
         requal_tick = bool(tick) and regs["tcnt"] == half - 1
         firm = oversample == 8 and state == HUNT and bool(cfg.enable) and (
             (regs["defer"] and requal_tick)
-            or (not regs["defer"] and line and regs["lstart"] and 6 <= lfollow <= 7
-                and not (lfollow == 6 and regs["hist"][0])))
+            or (not regs["defer"] and line and regs["lstart"] and 6 <= lbase <= 7
+                and not (lbase == 6 and regs["hist"][0])))
         if firm:
             firm_cycles.append(cycle)
         # Adoption (spec 2.3), decided from this cycle's flops: a pending copy
@@ -1699,13 +1754,16 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     frame = None
                     if not line:
                         nxt["state"] = LINE_WAIT
-                elif requal_tick and not newest and bv:
+                elif requal_tick and not newest and bv and not regs["lalt"]:
                     nxt.update(defer=0, tcnt=0, idle=0)
                     false_starts.append(cycle)
                     defers[-1].update(end=cycle, how="false_start")
                     frame = None
                 elif requal_tick:
-                    nxt.update(state=DATA, tcnt=0, bit=0)
+                    # with the start edge in reserve a 1 read at the tick
+                    # goes on placed for that edge: tick B + 6 is A + 11
+                    turned = regs["lalt"] and not newest and bv
+                    nxt.update(state=DATA, tcnt=5 if turned else 0, bit=0)
                     if newest:
                         nxt["fix"] = ("start",)
                 elif adopt_change:
@@ -1730,13 +1788,13 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     kind = "flip"
                 elif oversample == 8 and cfg.enable and regs["lstart"]:
                     # on a high filtered line: a long start, placed for the
-                    # followed edge (the ages as they are), which lies at
-                    # most seven ticks back; at 6 only with the arming tick's
-                    # sample (that of tick Y + 6) low; at 7 that sample lies
-                    # in the long run
-                    if lfollow > 7:
+                    # next edge (next_age as it is), which lies at most seven
+                    # ticks back; at 6 only with the arming tick's sample
+                    # (that of tick Y + 6) low; at 7 that sample lies in the
+                    # long run
+                    if lbase > 7:
                         pass
-                    elif lfollow != 6 or not regs["hist"][0]:
+                    elif lbase != 6 or not regs["hist"][0]:
                         kind = "long"
                     else:
                         long_refused.append(cycle)
@@ -1764,7 +1822,12 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     # that passes the bound by more than two; a long start:
                     # for the followed edge itself
                     if kind == "long":
-                        follow, limit = lfollow, llimit
+                        follow = limit = lbase
+                        if lbase == 2 and regs["age"] == 7:
+                            # B or A five ticks before it: placed for B, A
+                            # kept in reserve
+                            nxt["lalt"] = 1
+                            long_alts.append([cycle, -1, None])
                     placed_age = follow if kind == "long" else min(follow, max(4, limit - 2))
                     lead = placed_age - 2
                     if kind == "long" and placed_age >= 6:
@@ -1798,6 +1861,10 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                         nxt.update(state=DATA, tcnt=0, bit=0, fix=("start",))
                     elif not bv:
                         nxt.update(state=DATA, tcnt=0, bit=0)
+                    elif regs["lalt"]:
+                        # the start edge in reserve: placed for it, tick B + 6
+                        # is A + 11
+                        nxt.update(state=DATA, tcnt=5, bit=0)
                     else:
                         nxt.update(state=HUNT, idle=0)
                         false_starts.append(cycle)
@@ -1840,6 +1907,17 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                     nxt["sdue"] = (2, bv, newest)
                 else:
                     nxt["state"] = second(bv)
+        # long_alt clears on its re-qualification tick (in START, or in HUNT
+        # for a deferral) and in a cycle that leaves neither START nor a
+        # deferral pending
+        if regs["lalt"]:
+            if tick and regs["tcnt"] == half - 1 and (
+                    state == START or (state == HUNT and regs["defer"] and cfg.enable)):
+                nxt["lalt"] = 0
+                long_alts[-1][1:] = [cycle, "newest" if newest else "A" if bv else "B"]
+            elif nxt["state"] != START and not nxt["defer"]:
+                nxt["lalt"] = 0
+                long_alts[-1][1:] = [cycle, "dropped"]
         # filt_set_o: this cycle completes a frame on a low filtered line
         # with its last stop sample 1 (8x)
         filt_set = bool(stop_high_line_low) and stop_high_line_low[-1] == cycle
@@ -2012,7 +2090,7 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
         for key in ("acc", "tick", "cnt", "line", "fw", "pre", "hist", "phist", "nhist", "tick_q",
                     "age", "enew",
                     "nage", "nwait", "nnew", "einf", "eats", "srec", "sgap", "spast", "shift",
-                    "lprev", "lacc", "lticks", "lseen", "lstart", "gearly", "defer",
+                    "lprev", "lacc", "lticks", "lseen", "lstart", "gearly", "lalt", "defer",
                     "fix", "sdue",
                     "state",
                     "tcnt", "bit", "data",
@@ -2035,7 +2113,8 @@ def _brute_channel(transitions, pending, end_cycle, oversample, ts_of, acc_w=ACC
                      unlocked_loads=unlocked_loads,
                      long=long_trace, phase=phase_seen, long_arms=long_arms,
                      long_starts=long_starts, long_refused=long_refused,
-                     defers=defers, firm_cycles=firm_cycles,
+                     long_alts=[tuple(item) for item in long_alts], defers=defers,
+                     firm_cycles=firm_cycles,
                      valid=valid_trace, taken=taken, discarded=discarded)
     return frames, adopts, dropped
 
@@ -2088,7 +2167,8 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
         trial, "set cycles (completions on a low line) differ", model.set_cycles,
         trace["set_cycles"])
     assert model.stop_high_line_low is model.set_cycles is model.stop_sets
-    for label in ("long_arms", "long_starts", "long_refused", "defers", "firm_cycles"):
+    for label in ("long_arms", "long_starts", "long_refused", "long_alts", "defers",
+                  "firm_cycles"):
         assert getattr(model, label) == trace[label], (
             trial, f"{label} differ", getattr(model, label), trace[label])
     # the filtered line the receiver saw, in every cycle
@@ -2108,7 +2188,17 @@ def _compare(trial, model, pend, transitions, end, oversample, ts_of, ts_clear=(
             index += 1
         assert changes[index][1] == state, (
             trial, cycle, STATE_NAMES[changes[index][1]], STATE_NAMES[state])
+    # the long starts with the start edge in reserve, by how each ended and
+    # whether a deferral took its re-qualification
+    deferred = {item["place"]: item["how"] for item in model.defers}
+    for place, _, how in model.long_alts:
+        where = "in_deferral" if deferred.get(place) in ("DATA", "false_start") else \
+            "deferred" if place in deferred else "in_start"
+        _compare.alt_cover[f"{how}_{where}"] += 1
     return trace, got
+
+
+_compare.alt_cover = Counter()
 
 
 def _shift_zero_check(trial, model, transitions, end, ts_of, ts_clear, arm_cycles, capture,
@@ -2576,15 +2666,22 @@ def _start_placements(trace):
     S of that frame not yet come "before_s_high" with sync high on the last
     S up to E or on the tick after it (up to E), else "near_s"; otherwise,
     or after a later load whose first tick has not come, "later". Y and Z
-    by the row, the samples placed for max(Y, min(E - 4, Z + 2)), or for Y
-    itself at a long start (trace "long_starts", spec 4.3 "Long start": the
-    start to START for Y up to five ticks before E, else to DATA); A and B
-    at most seven ticks before E, the ages capped at 7, at a long start at
-    most fifteen, as far as the 4-bit ages reach (and Y then at most seven).
-    H is the cycle that places the start: its HUNT->START cycle, or the
-    adoption cycle that deferred it (trace "starts"). The S
-    ticks so found must be the trace's "stop_ref_ticks". Returns {H:
-    dict(row, E, A, B, Y, Z, placed, est, shift, long)}."""
+    by the row, the samples placed for max(Y, min(E - 4, Z + 2)); A and B
+    at most seven ticks before E, the ages capped at 7. At a long start
+    (trace "long_starts", spec 4.3 "Long start" and "Which edge Y is") Y and
+    Z are B whatever the row (A where no next edge came), as far as the
+    4-bit ages reach, and Y at most seven ticks back: to START for Y up to
+    five ticks before E, else to DATA; where B is two ticks before E and A
+    seven the start edge is kept in reserve (trace "long_alts", which must
+    hold exactly those), and one whose re-qualification read 1 at its tick
+    ("A") has its samples placed for A (``placed``, ``est`` = E - placed,
+    as for a long start to DATA for A; ``start_est`` is the estimate it
+    started with, B's, whose lead the start records). H is the cycle that
+    places the start: its HUNT->START cycle, or the adoption cycle that
+    deferred it (trace "starts"). The S ticks so found must be the trace's
+    "stop_ref_ticks". Returns {H: dict(row, E, A, B, Y, Z, placed, est,
+    shift, long, alt, start_est)}, ``alt`` the outcome of a start edge kept
+    in reserve (None: not kept)."""
     from bisect import bisect_left
     ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
     sync, line, states = trace["sync"], trace["line"], trace["states"]
@@ -2606,6 +2703,7 @@ def _start_placements(trace):
 
     out = {}
     long_state = {cycle: state for cycle, _, state in trace["long_starts"]}
+    alt_of = {cycle: how for cycle, _, how in trace["long_alts"]}
     for number, (start, _) in enumerate(trace["starts"]):
         last = bisect_left(ticks, start) - 1
         earlier = [(first_tick(cycle), cycle) for cycle in loads if cycle < start]
@@ -2643,20 +2741,35 @@ def _start_placements(trace):
                 return a, b, min(b, a + LATE_MAX), a
             return a, b, a, a
 
-        # the estimate reads the ages capped at 7, the long start as the
-        # 4-bit ages hold them (to 15), its edge Y at most seven ticks back
+        # the estimate reads the ages capped at 7
         edge_a, edge_b, follow, bound = edges(AGE_MAX)
         placed = max(follow, min(last - FLIP_AGE_MAX, bound + LATE_MAX))
+        alt = None
         if start in long_state:
-            edge_a, edge_b, follow, bound = edges(AGE_SAT)
-            placed = follow
+            # the long start: Y is B (A without a next edge) as the 4-bit
+            # ages hold it (to 15), at most seven ticks back, Z = Y (shift
+            # 0), whatever the row; with B two ticks back and A seven (age
+            # as it is) the start edge is kept in reserve, and a
+            # re-qualification that reads 1 at its tick places the samples
+            # for A instead
+            edge_a, edge_b = edges(AGE_SAT)[:2]
+            placed = follow = bound = edge_b
             assert last - placed <= LONG_BASE_MAX, ("a long start beyond seven ticks", start)
             assert long_state[start] == (START if last - placed < REQUAL_AGE else DATA), (
                 "a long start into the wrong state", start, long_state[start])
+            reserve = last - placed == FILTER_DELAY and last - first_a == LONG_ALT_AGE
+            assert reserve == (start in alt_of), ("the start edge kept in reserve or not, "
+                                                  "against the ages", start, alt_of)
+            alt = alt_of.get(start)
+            if alt == "A":
+                placed = follow = bound = edge_a
+        elif start in alt_of:
+            raise AssertionError(("the start edge kept in reserve without a long start", start))
         assert 0 <= placed - bound <= LATE_MAX, ("placed more than two ticks after Z", start)
         out[start] = dict(row=row, E=last, A=edge_a, B=edge_b, Y=follow, Z=bound,
                           placed=placed, est=last - placed, shift=placed - bound,
-                          long=start in long_state)
+                          long=start in long_state, alt=alt,
+                          start_est=last - (edge_b if alt == "A" else placed))
         if number in sample_stop_of:
             stops.append(sample_stop_of[number] - (placed - bound))
             stop_set.add(stops[-1])
@@ -2669,9 +2782,12 @@ def _start_placements(trace):
 def _lead_oracle(trace):
     """The lead of every start by spec 4.3's placement table
     (_start_placements): two ticks less than est, the distance of the tick
-    the samples are placed for from E. Returns [(H, lead)]."""
+    the samples are placed for from E (for a long start that turned to its
+    start edge in reserve, the one it was placed for at its start). Returns
+    [(H, lead)]."""
     placements = _start_placements(trace)
-    return [(start, placements[start]["est"] - FILTER_DELAY) for start, _ in trace["starts"]]
+    return [(start, placements[start]["start_est"] - FILTER_DELAY)
+            for start, _ in trace["starts"]]
 
 
 # Spec 4.3's margins at the start edge, in ticks from the frame's own first
@@ -4402,8 +4518,10 @@ def _receiver_alone_check(label, model, pend, trace, end, ts_of):
         assert alone.set_cycles == model.set_cycles and alone.starts == model.starts, (
             label, "receiver alone", line is None, alone.set_cycles, alone.starts)
         assert alone.line_transitions == model.line_transitions, (label, "receiver alone line")
-        assert (alone.long_arms, alone.long_starts) == (model.long_arms, model.long_starts), (
-            label, "receiver alone long starts", alone.long_starts, model.long_starts)
+        assert (alone.long_arms, alone.long_starts, alone.long_alts) == (
+            model.long_arms, model.long_starts, model.long_alts), (
+            label, "receiver alone long starts", alone.long_starts, model.long_starts,
+            alone.long_alts, model.long_alts)
         assert (alone.defers, alone.firm_cycles) == (model.defers, model.firm_cycles), (
             label, "receiver alone deferred starts", alone.defers, model.defers,
             alone.firm_cycles, model.firm_cycles)
@@ -4747,6 +4865,7 @@ def _stop_ref_bound_example_check():
             placements = _start_placements(trace)
             second_row = [number for number, frame in enumerate(frames)
                           if placements[frame.place_cycle]["row"] == "near_s"
+                          and not placements[frame.place_cycle]["long"]
                           and placements[frame.place_cycle]["Y"]
                           - placements[frame.place_cycle]["A"] == LATE_MAX]
             assert second_row and all(
@@ -4935,10 +5054,12 @@ def _frame_trace(trace, placements, start_edge, sent, frames, end_edge=NEVER):
     for start in starts:
         place = placements[start]
         cycle_of = {key: ticks[place[key]] for key in "ABEYZ"}
+        reserve = f" (start edge in reserve, re-qualified: {place['alt']})" if place["alt"] \
+            else ""
         line = (f"start {start}: row {place['row']}, A {cycle_of['A']} B {cycle_of['B']} E "
                 f"{cycle_of['E']} Y {cycle_of['Y']} Z {cycle_of['Z']}, est {place['est']} lead "
                 f"{place['est'] - FILTER_DELAY} shift {place['shift']}"
-                f"{', a long start' if place['long'] else ''}, placed "
+                f"{', a long start' if place['long'] else ''}{reserve}, placed "
                 f"{place['placed'] - first:+d} ticks from the edge's first tick; ")
         frame = by_start.get(start)
         if frame is not None:
@@ -5415,8 +5536,10 @@ def _idle_three_high_check():
 # Tick periods of the long-start checks (spec 4.3, "Long start"; 4.6): under
 # three clocks, where the low run before a pulse on a seven-sample start
 # bit's third to fifth tick samples may not be long and the run after it is
-# (base 7, to DATA), and 8.02 and 9.44 clocks, where the run before it
-# always is (base 2, to START). Increments at ACC_W 32.
+# (its start, the pulse's end, is the next edge: lbase 2 with age 7, the
+# start edge in reserve, turned to it by the re-qualification, which reads
+# data bit 0), and 8.02 and 9.44 clocks, where the run before it always is
+# (lbase 2, to START). Increments at ACC_W 32.
 LONG_START_RATES = {"p2.05": round((1 << 32) / 2.05), "p2.1": round((1 << 32) / 2.1),
                     "p2.2": round((1 << 32) / 2.2),
                     "p2.55": round((1 << 32) / 2.55), "p2.6": round((1 << 32) / 2.6),
@@ -5426,8 +5549,9 @@ LONG_START_RATES = {"p2.05": round((1 << 32) / 2.05), "p2.1": round((1 << 32) / 
 SEVEN_SAMPLE_CASES = 4
 # The rates of LONG_START_RATES at which a sender at the nominal rate puts
 # seven-sample start bits whose low run before the pulse is not long (at
-# 2.2, 2.55 and 2.6 clocks it always is): the long start with base 7.
-SEVEN_SAMPLE_BASE_7_RATES = ("p2.05", "p2.1")
+# 2.2, 2.55 and 2.6 clocks it always is): behind a clean stop bit the long
+# start with the start edge in reserve, turned to it.
+SEVEN_SAMPLE_RESERVE_RATES = ("p2.05", "p2.1")
 SEVEN_SAMPLE_GAP_BITS = 2
 SEVEN_SAMPLE_PHASES = tuple(k / 10 for k in range(10))
 SEVEN_SAMPLE_SCAN_BITS = 60
@@ -5529,14 +5653,19 @@ def _seven_sample_check():
     Both implementations agree (the channel against its parts alone too,
     every lead the placement table's), and every frame sent is as sent: one
     record, its data, no error flag, the gap flag of the sender's idle line
-    (_gap_flags_sent), stamped with its own start edge, no false start. A frame with data bit 0 high must come of a long start (the
-    filter never passes its start bit), placed for its own start edge: base
-    2 to START where the low run before the pulse is long, base 7 to DATA
-    where only the run after it is. Frames otherwise are findings with
+    (_gap_flags_sent), stamped with its own start edge, no false start. A
+    frame with data bit 0 high must come of a long start (the filter never
+    passes its start bit), placed for its own start edge: lbase 2 to START
+    where the low run before the pulse is long; where only the run after it
+    is, lbase 2 with the start edge five ticks before the pulse's end, kept
+    in reserve, its re-qualification reading data bit 0 high and turning it
+    to DATA placed for that edge (spec 4.3, "Which edge Y is"). Frames
+    otherwise are findings with
     their cycles (_frame_trace). Then the long start deferred by an
     adoption cycle, or not adopted in at all (_long_adopt_check). Returns
     the counts: frames by rate, pass,
-    data bit 0 and how each started (the flip, or a long start by base)."""
+    data bit 0 and how each started (the flip, or a long start by lbase and
+    the outcome of a start edge kept in reserve)."""
     import random
     rng = random.Random("rx-model-self-check-seven-sample")
     cover = Counter()
@@ -5567,13 +5696,15 @@ def _seven_sample_check():
                     place = placements[got[0].place_cycle]
                     offset = place["placed"] - bisect_right(stream.ticks,
                                                             item["start_edge"] - 1)
-                    kind = f"long_base_{place['est']}" if place["long"] else "flip"
+                    kind = f"long_base_{place['start_est']}" if place["long"] else "flip"
+                    if place["alt"]:
+                        kind += f"_alt_{place['alt']}"
                     bit0 = item["data"] & 1
                     cover[f"{rate}_{which}_bit0_{bit0}_{kind}"] += 1
                     cover[f"placed_{offset}".replace("-", "minus")] += 1
                     if place["long"]:
-                        firsts.setdefault((rate, which, bit0, place["est"]), []).append(
-                            (stream, index, got[0].start_cycle))
+                        firsts.setdefault((rate, which, bit0, kind), []).append(
+                            (stream, index, got[0].place_cycle))
                     if not bit0 or (place["long"] and offset == 0):
                         _SEVEN_SAMPLE["seven-sample start bit"] += item["seven_sample"]
                         continue
@@ -5594,7 +5725,7 @@ def _seven_sample_check():
                              f"earlier)\n  " + "\n  ".join(texts), item["seven_sample"])
     wanted = [f"{rate}_{which}_bit0_1_long_base_2" for rate in LONG_START_RATES
               for which in ("gap", "behind")]
-    wanted += [f"{rate}_{which}_bit0_1_long_base_7" for rate in SEVEN_SAMPLE_BASE_7_RATES
+    wanted += [f"{rate}_{which}_bit0_1_long_base_2_alt_A" for rate in SEVEN_SAMPLE_RESERVE_RATES
                for which in ("gap", "behind")]
     wanted += [name for name in ("clean_run lead", "clean_run end")]
     missing = [name for name in wanted if not cover[name]]
@@ -5613,124 +5744,149 @@ def _seven_sample_check():
 
 def _long_adopt_check(firsts):
     """Spec 4.3, "Long start" and "Deferred start", 2.3: the first case
-    with data bit 0 high of 8.02 clocks a tick (base 2, to START) and of
-    SEVEN_SAMPLE_BASE_7_RATES (base 7, to DATA) (``firsts``: (rate, pass,
-    data bit 0, base) -> [(stream, frame index, long start cycle)]) rerun
-    with one or two further pending copies, each changing the settings
-    (trig_parity_en), from the long start's cycle on. At base 2 the first
-    adoption comes in that cycle and defers the long start: placed there
-    (the same long start, timestamp, gap flag and samples, whatever ticks
-    the adoption cycles hold), the frame starting in the first cycle after
-    the adoptions, or straight to DATA on its re-qualification tick if
-    that comes first. At base 7 the long start's cycle is no idle point:
-    no adoption there, the frame as before, the copy adopted later. Both
-    implementations agree. Where no tick follows the long start's cycle,
-    also with the channel adopting enable 0 in it and its settings back two
-    cycles later: the deferred start is dropped in the disabled cycle, its
-    frame lost (no record stamped with its start edge; the filter never
-    passes that start bit), the frames and long starts before it as
-    before. Returns the counts of the deferred long starts (by base and
-    adoptions), the long starts to DATA no adoption held, and the disabled
-    cycles that dropped one."""
+    with data bit 0 high of 8.02 clocks a tick (lbase 2, to START) and of
+    SEVEN_SAMPLE_RESERVE_RATES (lbase 2 with the start edge in reserve,
+    turned to it by the re-qualification) (``firsts``: (rate, pass, data
+    bit 0, kind) -> [(stream, frame index, long start cycle)]), each rerun
+    over adoptions (_long_over_adoptions). Returns the counts."""
     cover = Counter()
-    groups = ([("p8.02", which, 1, FILTER_DELAY) for which in ("gap", "behind")],
-              [(rate, which, 1, 7) for rate in SEVEN_SAMPLE_BASE_7_RATES
+    groups = ([("p8.02", which, 1, "long_base_2") for which in ("gap", "behind")],
+              [(rate, which, 1, "long_base_2_alt_A") for rate in SEVEN_SAMPLE_RESERVE_RATES
                for which in ("gap", "behind")])
     for keys in groups:
         cases = [(key, case) for key in keys for case in firsts.get(key, ())]
         assert cases, ("long start over an adoption: no case", keys)
-        key, (stream, index, hold) = cases[0]
+        key, (stream, _, hold) = cases[0]
         pend, transitions, end = stream.stimulus()
-        ts_of = lambda c: 11 + 3 * c  # noqa: E731  distinct value per cycle
-        label = f"long start over an adoption {key[0]} {key[1]} base {key[3]}"
-        model, _, frames = _model_run(label, pend, transitions, end, ts_of)
-        ticks = stream.ticks
-        plain = [f for f in frames if f.place_cycle == hold][0]
-
-        def fields(frame):
-            return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.ts,
-                    frame.gap, frame.place_cycle, frame.stop_tick_cycle, frame.done_cycle)
-        for count in (1, 2):
-            copies, other = [], copy.deepcopy(pend[0][1])
-            for number in range(count):
-                other = copy.deepcopy(other)
-                other.trig_parity_en ^= 1
-                copies.append((hold + number, other))
-            pend_held = pend + copies
-            case = f"{label}, {count} adoption{'s' if count > 1 else ''}"
-            held = RxModel(8, 32)
-            for copy_item in pend_held:
-                held.set_cfg(*copy_item)
-            _, held_frames = _compare(case, held, pend_held, transitions, end, 8, ts_of)
-            got = [fields(f) for f in held_frames]
-            want = [fields(f) for f in frames]
-            if key[3] >= REQUAL_AGE:
-                # no idle point: nothing adopted there, the frame as before
-                ok = got == want and hold not in held.adopt_cycles \
-                    and held.long_starts == model.long_starts \
-                    and hold in held.firm_cycles and not held.defers \
-                    and [f.start_cycle for f in held_frames] == [f.start_cycle for f in frames]
-                if ok:
-                    cover[f"long_to_data_not_adopted_{count}"] += 1
-                else:
-                    _finding("long start over an adoption", f"{case}: a long start to DATA "
-                             f"in cycle {hold}: adoptions {held.adopt_cycles}, deferred "
-                             f"{held.defers}, long starts {held.long_starts} against "
-                             f"{model.long_starts}; frames {got} against {want}")
-                continue
-            adopted = held.adopt_cycles[held.adopt_cycles.index(hold):][:count] \
-                if hold in held.adopt_cycles else []
-            requal = ticks[_sample_tick_index(ticks, hold, key[3] - FILTER_DELAY, 0)]
-            first_free = hold + count
-            start = min(first_free, requal)
-            moved = [f for f in held_frames if f.place_cycle == hold]
-            ok = (got == want and held.long_starts == model.long_starts
-                  and adopted == list(range(hold, hold + count)) and len(moved) == 1
-                  and moved[0].start_cycle == start
-                  and len(held.defers) == 1 and held.defers[0]["place"] == hold
-                  and held.defers[0]["how"] == ("DATA" if start == requal else "START"))
-            if ok:
-                ticks_held = sum(1 for t in ticks if hold < t < start)
-                cover[f"adoption_deferred_long_base_{key[3]}_{count}"] += 1
-                cover["deferred_long_held_ticks"] += ticks_held
-                cover["deferred_long_start_tick"] += held.defers[0]["start_tick"]
-            else:
-                _finding("long start over an adoption", f"{case}: the adoptions from cycle "
-                         f"{hold} ({adopted}) moved more than its start to cycle {start}: "
-                         f"long starts {held.long_starts} against {model.long_starts}; "
-                         f"deferred {held.defers}; frames (data, flags, ts, gap, place, first "
-                         f"stop sample tick, done) {got} against {want}, started in "
-                         f"{[f.start_cycle for f in moved]}")
-        if key[3] >= REQUAL_AGE or set(range(hold + 1, hold + 4)) & set(ticks):
-            continue
-        # Dropped in a cycle without enable (spec 4.3, "Deferred start"):
-        # adopted disabled in the long start's cycle, which defers it,
-        # enabled again two cycles later, no tick between; the first
-        # disabled cycle clears defer.
-        off = copy.deepcopy(pend[0][1])
-        off.enable = 0
-        pend_off = pend + [(hold, off), (hold + 2, copy.deepcopy(pend[0][1]))]
-        held = RxModel(8, 32)
-        for copy_item in pend_off:
-            held.set_cfg(*copy_item)
-        _, held_frames = _compare(label + ", enable 0 between", held, pend_off, transitions,
-                                  end, 8, ts_of)
-        want = [item for item in model.long_starts if item[0] <= hold]
-        got = [item for item in held.long_starts if item[0] <= hold + 3]
-        want_frames = [fields(f) for f in frames if f.done_cycle < hold]
-        got_frames = [fields(f) for f in held_frames if f.done_cycle < hold]
-        stamped = [fields(f) for f in held_frames if f.ts == plain.ts]
-        dropped_by = [item for item in held.defers if item["place"] == hold]
-        if got_frames != want_frames or got != want or stamped \
-                or [item["how"] for item in dropped_by] != ["disabled"]:
-            _finding("long start over an adoption", f"{label}: disabled in cycles {hold + 1} "
-                     f"and {hold + 2}: long starts up to cycle {hold + 3} {got} against "
-                     f"{want}; frames before cycle {hold} {got_frames} against {want_frames}; "
-                     f"frames stamped with the lost frame's start edge {stamped}; deferred "
-                     f"{held.defers}")
-        else:
-            cover[f"enable_0_dropped_deferred_long_base_{key[3]}"] += 1
+        label = f"long start over an adoption {key[0]} {key[1]} {key[3]}"
+        _long_over_adoptions(label, pend, transitions, end, stream.ticks, hold, cover)
     return cover
+
+
+def _long_over_adoptions(label, pend, transitions, end, ticks, hold, cover):
+    """Spec 4.3, "Long start" and "Deferred start", 2.3: the stimulus
+    (``pend``, ``transitions``, ``end``, ``ticks`` the channel's) with a
+    long start placed in cycle ``hold``, rerun with further pending copies,
+    each changing the settings (trig_parity_en), from that cycle on: one,
+    two, and (to START) one a cycle up to the cycle before its
+    re-qualification tick. A long start to START is deferred by the first
+    adoption: placed there (the same long start, the same start edge kept
+    in reserve or not and the same outcome of its re-qualification,
+    timestamp, gap flag and samples, whatever ticks the adoption cycles
+    hold), the frame starting in the first cycle after the adoptions, or
+    straight to DATA on its re-qualification tick if that comes first (a
+    start edge in reserve turned there too, in the deferral). A long start
+    to DATA is no idle point: no adoption there, the frame as before, the
+    copy adopted later. Both implementations agree. With the channel
+    adopting enable 0 in the long start's cycle and its settings back two
+    cycles later, where no tick follows the long start's cycle (or where it
+    keeps its start edge in reserve, whatever ticks come): the deferred
+    start is dropped in the disabled cycle, its frame lost (no record
+    stamped with its start edge; the filter never passes that start bit),
+    a start edge in reserve cleared there, the frames and long starts
+    before it as before. Counts in ``cover`` the deferred long starts (by
+    lbase, the outcome of a start edge in reserve and the adoptions), the
+    long starts to DATA no adoption held and the disabled cycles that
+    dropped one; anything else is a finding."""
+    ts_of = lambda c: 11 + 3 * c  # noqa: E731  distinct value per cycle
+    model, _, frames = _model_run(label, pend, transitions, end, ts_of)
+    (_, base, entered), = [item for item in model.long_starts if item[0] == hold]
+    alts = [item for item in model.long_alts if item[0] == hold]
+    tag = f"base_{base}" + (f"_alt_{alts[0][2]}" if alts else "")
+    plain = [f for f in frames if f.place_cycle == hold][0]
+
+    def fields(frame):
+        return (frame.data, frame.parity_err, frame.framing_err, frame.brk, frame.ts,
+                frame.gap, frame.place_cycle, frame.stop_tick_cycle, frame.done_cycle)
+    want = [fields(f) for f in frames]
+    requal = None
+    counts = (1, 2)
+    if entered == START:
+        requal = ticks[_sample_tick_index(ticks, hold, base - FILTER_DELAY, 0)]
+        counts = (1, 2, requal - hold)
+    for count in counts:
+        copies, other = [], copy.deepcopy(pend[0][1])
+        for number in range(count):
+            other = copy.deepcopy(other)
+            other.trig_parity_en ^= 1
+            copies.append((hold + number, other))
+        pend_held = pend + copies
+        name = "to_requal" if count == counts[-1] and requal is not None else str(count)
+        case = f"{label}, {count} adoption{'s' if count > 1 else ''}"
+        held = RxModel(8, 32)
+        for copy_item in pend_held:
+            held.set_cfg(*copy_item)
+        _, held_frames = _compare(case, held, pend_held, transitions, end, 8, ts_of)
+        got = [fields(f) for f in held_frames]
+        if entered == DATA:
+            # no idle point: nothing adopted there, the frame as before
+            ok = got == want and hold not in held.adopt_cycles \
+                and held.long_starts == model.long_starts and held.long_alts == model.long_alts \
+                and hold in held.firm_cycles and not held.defers \
+                and [f.start_cycle for f in held_frames] == [f.start_cycle for f in frames]
+            if ok:
+                cover[f"long_to_data_not_adopted_{tag}_{name}"] += 1
+            else:
+                _finding("long start over an adoption", f"{case}: a long start to DATA "
+                         f"in cycle {hold}: adoptions {held.adopt_cycles}, deferred "
+                         f"{held.defers}, long starts {held.long_starts} against "
+                         f"{model.long_starts}; frames {got} against {want}")
+            continue
+        adopted = held.adopt_cycles[held.adopt_cycles.index(hold):][:count] \
+            if hold in held.adopt_cycles else []
+        first_free = hold + count
+        start = min(first_free, requal)
+        moved = [f for f in held_frames if f.place_cycle == hold]
+        ok = (got == want and held.long_starts == model.long_starts
+              and held.long_alts == model.long_alts
+              and adopted == list(range(hold, hold + count)) and len(moved) == 1
+              and moved[0].start_cycle == start
+              and len(held.defers) == 1 and held.defers[0]["place"] == hold
+              and held.defers[0]["how"] == ("DATA" if start == requal else "START"))
+        if ok:
+            ticks_held = sum(1 for t in ticks if hold < t < start)
+            cover[f"adoption_deferred_long_{tag}_{name}"] += 1
+            cover["deferred_long_held_ticks"] += ticks_held
+            cover["deferred_long_start_tick"] += held.defers[0]["start_tick"]
+        else:
+            _finding("long start over an adoption", f"{case}: the adoptions from cycle "
+                     f"{hold} ({adopted}) moved more than its start to cycle {start}: "
+                     f"long starts {held.long_starts} against {model.long_starts}; start "
+                     f"edge in reserve {held.long_alts} against {model.long_alts}; "
+                     f"deferred {held.defers}; frames (data, flags, ts, gap, place, first "
+                     f"stop sample tick, done) {got} against {want}, started in "
+                     f"{[f.start_cycle for f in moved]}")
+    if entered == DATA or (not alts and set(range(hold + 1, hold + 4)) & set(ticks)):
+        return
+    # Dropped in a cycle without enable (spec 4.3, "Deferred start"):
+    # adopted disabled in the long start's cycle, which defers it, enabled
+    # again two cycles later; the first disabled cycle clears defer, and
+    # long_alt with it (neither START nor a deferral pending).
+    off = copy.deepcopy(pend[0][1])
+    off.enable = 0
+    pend_off = pend + [(hold, off), (hold + 2, copy.deepcopy(pend[0][1]))]
+    held = RxModel(8, 32)
+    for copy_item in pend_off:
+        held.set_cfg(*copy_item)
+    _, held_frames = _compare(label + ", enable 0 between", held, pend_off, transitions,
+                              end, 8, ts_of)
+    want_long = [item for item in model.long_starts if item[0] <= hold]
+    got_long = [item for item in held.long_starts if item[0] <= hold + 3]
+    want_frames = [fields(f) for f in frames if f.done_cycle < hold]
+    got_frames = [fields(f) for f in held_frames if f.done_cycle < hold]
+    stamped = [fields(f) for f in held_frames if f.ts == plain.ts]
+    dropped_by = [item for item in held.defers if item["place"] == hold]
+    got_alts = [item for item in held.long_alts if item[0] == hold]
+    if got_frames != want_frames or got_long != want_long or stamped \
+            or [item["how"] for item in dropped_by] != ["disabled"] \
+            or got_alts != ([(hold, hold + 1, "dropped")] if alts else []):
+        _finding("long start over an adoption", f"{label}: disabled in cycles {hold + 1} "
+                 f"and {hold + 2}: long starts up to cycle {hold + 3} {got_long} against "
+                 f"{want_long}; frames before cycle {hold} {got_frames} against {want_frames}; "
+                 f"frames stamped with the lost frame's start edge {stamped}; deferred "
+                 f"{held.defers}; start edge in reserve {got_alts}")
+    else:
+        cover[f"enable_0_dropped_deferred_long_{tag}"] += 1
 
 
 # The deferred start (spec 4.3 HUNT, "Deferred start"; 2.3): tick periods,
@@ -6294,6 +6450,36 @@ REPORTED_CASES = (
      round((1 << 32) / 2.1),
      [(109, 0), (114, 1), (119, 0), (125, 1), (142, 0), (159, 1), (193, 0), (243, 1)],
      344, ((0x8D, 109),)),
+    # Spec 4.3, "Which edge Y is": 0xA5 with a low pulse under two ticks in
+    # its stop bit (whose edge the edge register takes, spec 4.4), 0x8D
+    # behind it with a high pulse in its start bit that keeps the filter
+    # from passing it (data bit 0 high): a long start placed for the start
+    # bit's own edge (lbase = next_age), each stamped as the lock gives.
+    # Right behind: the run from the start bit's pulse end is the long one,
+    # lbase 7, to DATA.
+    ("0xA5 with a one-clock low pulse at the end of its stop bit, 0x8D right behind with a "
+     "high pulse in its start bit; 2.09 clocks a tick", 2_055_008_276,
+     [(49, 0), (66, 1), (83, 0), (100, 1), (116, 0), (150, 1), (167, 0), (183, 1), (215, 0),
+      (216, 1), (217, 0), (222, 1), (227, 0), (233, 1), (250, 0), (267, 1), (300, 0),
+      (350, 1)],
+     520, ((0xA5, 49), (0x8D, 215))),
+    # Three clocks of idle line after the pulse: the stop pulse's edge five
+    # ticks before the start bit's, lbase 2 with age 7, the start edge in
+    # reserve; the re-qualification on the next edge passes.
+    ("0xA5 with a low pulse in its stop bit, three clocks of idle line, 0x8D with a high "
+     "pulse in its start bit; 2.6 clocks a tick", 1_651_910_498,
+     [(41, 0), (61, 1), (82, 0), (103, 1), (124, 0), (165, 1), (186, 0), (207, 1), (241, 0),
+      (247, 1), (252, 0), (259, 1), (265, 0), (272, 1), (293, 0), (314, 1), (356, 0),
+      (418, 1)],
+     640, ((0xA5, 41), (0x8D, 241))),
+    # Four clocks of idle line after a one-clock stop pulse: lbase 2, to
+    # START.
+    ("0xA5 with a one-clock low pulse in its stop bit, four clocks of idle line, 0x8D with a "
+     "high pulse in its start bit; 2.09 clocks a tick", 2_055_008_276,
+     [(30, 0), (47, 1), (64, 0), (80, 1), (97, 0), (131, 1), (147, 0), (164, 1), (196, 0),
+      (197, 1), (202, 0), (208, 1), (213, 0), (218, 1), (235, 0), (252, 1), (285, 0),
+      (335, 1)],
+     500, ((0xA5, 30), (0x8D, 196))),
 )
 # Model cycle of the reported cases' cycle 0, so that the adoption comes
 # after reset.
@@ -6305,12 +6491,15 @@ def _reported_check():
     ticks from the phase accumulator at their increment, the tick samples
     the cases name (rx_i two cycles before the tick), sync rx_i two cycles
     later. Both implementations agree, and the records are the frames sent,
-    no flags, each stamped with its own start edge (the edge register's
-    cycle less TsSyncLatency, spec 4.4): the seven-sample start bits too,
-    through the long start of spec 4.3. Returns per case the records
-    [(data, timestamp, parity_err, framing_err, brk)], the starts [(cycle,
-    lead)], the long starts [(cycle, base, state entered)] and the set
-    cycles, in the cases' cycles."""
+    no flags, each stamped with the start edge the edge register takes (its
+    cycle less TsSyncLatency, spec 4.4: the frame's own, or the edge of a
+    low pulse in the stop bit before it that the lock keeps): the
+    seven-sample start bits too, through the long start of spec 4.3.
+    Returns per case the records [(data, timestamp, parity_err,
+    framing_err, brk)], the starts [(cycle, lead)], the long starts
+    [(cycle, base, state entered)], the long starts with the start edge in
+    reserve [(cycle, re-qualification tick, how)], the false starts and the
+    set cycles, in the cases' cycles."""
     from model.ot_types import ChCfg
     out = {}
     for name, inc, levels, end, sent in REPORTED_CASES:
@@ -6331,8 +6520,79 @@ def _reported_check():
                          sets=[c - REPORTED_OFFSET for c in model.set_cycles],
                          long_starts=[(c - REPORTED_OFFSET, base, STATE_NAMES[state])
                                       for c, base, state in model.long_starts],
+                         long_alts=[(c - REPORTED_OFFSET, tick - REPORTED_OFFSET, how)
+                                    for c, tick, how in model.long_alts],
                          false_starts=[c - REPORTED_OFFSET for c in model.false_starts])
     return out
+
+
+# Spec 4.3, "Long start" and "Which edge Y is", on REPORTED_CASES (by the
+# start of their names): the long start each takes for its 0x8D, as (lbase,
+# state entered, the outcome of a start edge kept in reserve: None where it
+# keeps none). Behind a stop pulse with the long run from the start bit's
+# pulse end, lbase 7 to DATA; behind one three clocks before the start
+# bit's edge, five ticks after the pulse's, lbase 2 with age 7, the start
+# edge in reserve, and the re-qualification on the next edge passes ("B");
+# behind one four clocks before it, lbase 2; a seven-sample start bit
+# behind a clean stop bit whose low run before the pulse is not long, the
+# start edge in reserve, turned to it ("A").
+LONG_ALT_CASES = (
+    ("0xA5 with a one-clock low pulse at the end of its stop bit", (7, DATA, None)),
+    ("0xA5 with a low pulse in its stop bit, three clocks of idle line", (2, START, "B")),
+    ("0xA5 with a one-clock low pulse in its stop bit, four clocks", (2, START, None)),
+    ("0x8D, a high pulse on the third to fifth of its start bit's seven tick samples; 2.1 ",
+     (2, START, "A")),
+)
+
+
+def _long_alt_check():
+    """LONG_ALT_CASES at the channel level, as _reported_check feeds them
+    (ACC_W 32, 8N1): both implementations agree, the channel against its
+    parts alone too, every lead the placement table's, the records as sent
+    (REPORTED_CASES), and the 0x8D frame taken by the long start named,
+    placed for its own start edge (the start edge kept in reserve and
+    turned to it for "A", spec 4.3); then each rerun over adoptions from
+    that long start's cycle (_long_over_adoptions): deferred, passing on
+    the next edge or turning to the start edge in START and in the
+    deferral alike, or, to DATA, no idle point. Returns the counts;
+    anything not so is a finding."""
+    from model.ot_types import ChCfg
+    cover = Counter()
+    for prefix, (lbase, entered, how) in LONG_ALT_CASES:
+        (name, inc, levels, end, sent), = [case for case in REPORTED_CASES
+                                           if case[0].startswith(prefix)]
+        cfg = ChCfg(enable=1, baud_inc=inc, data_bits=8, trig_framing_en=1, trig_break_en=1)
+        pend = [(REPORTED_OFFSET - 3, cfg)]
+        transitions = [(c + 1 + REPORTED_OFFSET, level) for c, level in sorted(levels)]
+        end += REPORTED_OFFSET
+        ts_of = lambda c: c - REPORTED_OFFSET  # noqa: E731  the cases' cycles
+        model, trace, frames = _model_run(name, pend, transitions, end, ts_of)
+        _receiver_alone_check(name, model, pend, trace, end, ts_of)
+        assert model.starts == _lead_oracle(trace), (name, model.starts)
+        placements = _start_placements(trace)
+        ticks = [cycle for cycle, tick in enumerate(trace["ticks"]) if tick]
+        records = [(f.data, f.ts - TS_SYNC_LATENCY, f.parity_err, f.framing_err, f.brk)
+                   for f in frames]
+        last = frames[-1] if frames else None
+        long_of = {cycle: (base, state) for cycle, base, state in model.long_starts}
+        alt_of = {cycle: outcome for cycle, _, outcome in model.long_alts}
+        ok = records == [(data, ts, 0, 0, 0) for data, ts in sent] and not model.false_starts \
+            and last is not None and long_of.get(last.place_cycle) == (lbase, entered) \
+            and alt_of.get(last.place_cycle) == how
+        if ok:
+            place = placements[last.place_cycle]
+            ok = place["alt"] == how and place["placed"] == (place["A"] if how == "A"
+                                                             else place["B"])
+        if not ok:
+            _finding("start edge in reserve", f"{name}: records {records}, sent {sent}; long "
+                     f"starts {model.long_starts}, start edge in reserve {model.long_alts}, "
+                     f"want lbase {lbase} to {STATE_NAMES[entered]} with {how}; false starts "
+                     f"{model.false_starts}")
+            continue
+        cover[f"long_base_{lbase}_{STATE_NAMES[entered]}_alt_{how}"] += 1
+        _long_over_adoptions(f"{name}, over adoptions", pend, transitions, end, ticks,
+                             last.place_cycle, cover)
+    return dict(cover)
 
 
 def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
@@ -6359,7 +6619,13 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     (_seven_sample_check), pairs of low pulses on the idle line
     (_idle_pulse_pair_check), the low-run measure against its definition
     (_low_run_check), random streams with one pulse per frame
-    (_one_pulse_check) and starts deferred by adoptions (_defer_check);
+    (_one_pulse_check), starts deferred by adoptions (_defer_check) and
+    the long starts of the reported cases, with the start edge in reserve
+    or not, over adoptions (_long_alt_check); the long starts with the
+    start edge in reserve that all comparisons met (_compare.alt_cover,
+    in ``_self_check.long_alt_paths``) must include ones passed on the next
+    edge and ones turned to the start edge, each in START and in a
+    deferral, and one dropped with its deferral;
     with ``defer`` the frames not as sent or outside a
     margin that the checks find (_stop_ref_check's and the findings,
     _finding), a seven-sample start bit's among them, are left in
@@ -6379,6 +6645,7 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     _DEFER[0] = defer
     del _FINDINGS[:]
     _SEVEN_SAMPLE.clear()
+    _compare.alt_cover.clear()
     adopt_cover = Counter()
     for trial in range(count):
         oversample, pend, transitions, end = _random_trial(rng)
@@ -6476,6 +6743,12 @@ def _self_check(count=300, resync_count=200, start_edge_count=60, defer=False):
     _self_check.low_run_cover = _low_run_check()
     _self_check.one_pulse_cover = _one_pulse_check()
     _self_check.defer_cover = _defer_check()
+    _self_check.long_alt_cover = _long_alt_check()
+    wanted = ("B_in_start", "A_in_start", "B_in_deferral", "A_in_deferral", "dropped_deferred")
+    missing = [name for name in wanted if not _compare.alt_cover[name]]
+    assert not missing, f"start edge in reserve paths not exercised: {missing} " \
+        f"({dict(_compare.alt_cover)})"
+    _self_check.long_alt_paths = dict(_compare.alt_cover)
     _self_check.not_as_sent = _stop_ref_check.not_as_sent + [
         f"{check}: {text}" for check, text in _FINDINGS]
     _self_check.findings_by_check = dict(Counter(check for check, _ in _FINDINGS))
@@ -6531,7 +6804,8 @@ if __name__ == "__main__":
         print(f"reported case {name}: records (data, ts, parity_err, framing_err, brk) "
               f"{records}; starts (cycle, lead) {result['starts']}; set cycles "
               f"{result['sets']}; false starts {result['false_starts']}; long starts (cycle, "
-              f"base, state entered) {result['long_starts']}")
+              f"base, state entered) {result['long_starts']}; start edge in reserve "
+              f"(cycle, re-qualification tick, how) {result['long_alts']}")
     print(f"the stop-reference streams: {_self_check.stop_ref_cover}; the 8x runs against "
           f"S the last stop sample tick and S from the base edge: "
           f"{_self_check.shift_zero_cover}")
@@ -6562,7 +6836,10 @@ if __name__ == "__main__":
           f"bits: {_self_check.seven_sample_cover}; idle pulse pairs: "
           f"{_self_check.idle_pulse_pair_cover}; the low-run measure: "
           f"{_self_check.low_run_cover}; the one-pulse streams: {_self_check.one_pulse_cover}; "
-          f"the deferred starts: {_self_check.defer_cover}")
+          f"the deferred starts: {_self_check.defer_cover}; the reported long starts over "
+          f"adoptions: {_self_check.long_alt_cover}; the long starts with the start edge in "
+          f"reserve, by outcome and where it was taken, in every comparison: "
+          f"{_self_check.long_alt_paths}")
     print(f"disabled-edge episodes whose low stretch at the enable is long (spec 4.6, from "
           f"its first cycle, before the enable), with edge_lock clear and so no long start "
           f"(spec 4.3), each frame checked as sent: "
