@@ -544,8 +544,15 @@ async def t3_os8_idle_pulse_then_8d_8p020(dut):
 # 0 high. At 2.0 and 3.1 clocks a tick: 0x55 with a low pulse under two ticks
 # in data bit 0, its start held by adoptions that change channel 0's pattern
 # byte 0 (mask 0: every frame still a hit), the first in the cycle after the
-# filter's flip, where the start would come.
+# filter's flip, where the start would come. At 2.09 and 2.6 clocks a tick:
+# 0xA5 with a low pulse under two ticks in its stop bit, then 0x8D right
+# behind it or after three or four clocks of idle line, with a high pulse on
+# the third to fifth of the seven tick samples of its start bit, data bit 0
+# high: the long start places 0x8D for its own edge (spec 4.3, "Which edge Y
+# is"), and its timestamp is the stop pulse's edge, as the high line between
+# that pulse and the start bit does not release the edge lock (spec 4.4).
 INC_2P1, INC_2P0, INC_3P1 = 2_045_222_522, 2_147_483_648, 1_385_473_321
+INC_2P09, INC_2P6 = 2_055_008_276, 1_651_910_498
 
 # Each case: the increment; rx_i's runs [(first cycle, level)] after the
 # initial high, and the sender and pulses that give them; the real start
@@ -554,7 +561,11 @@ INC_2P1, INC_2P0, INC_3P1 = 2_045_222_522, 2_147_483_648, 1_385_473_321
 # in it, the tick samples the pulse covers)]; the configuration applies
 # [(cycle, channel 0's pattern byte 0)] after the one in cycle -4, and for
 # those the filter's flip (the tick cycle), the adoption cycles and the start
-# cycle; the records (byte, timestamp), each a hit with no flag.
+# cycle; the records (byte, timestamp), each a hit with no flag. Where the
+# case gives them ("lock"), the high run before the stop pulse that clears
+# the edge lock and the high runs after it [((first, last cycle), their tick
+# samples)] that do not (spec 4.4); the records' timestamps are then also
+# worked out from rx_i by that rule (edge_register).
 LINE_CASES = {
     # The stop-bit pulse's edge (212) is the start edge: the filter had
     # passed 0xA5's high data bit 7 and stop bit (edge_lock clear), the one
@@ -628,7 +639,170 @@ LINE_CASES = {
         "start": 88,
         "records": [(0x55, 75)],
     },
+    # 0x8D right behind 0xA5 (its stop bit 200..216). The one-sample low
+    # pulse 215 falls between the tick samples 214 and 216; the line had
+    # been high since 183 (edge_lock clear), so its edge loads the edge
+    # register, and the one high sample 216 after it (one tick sample)
+    # releases nothing: 0x8D's own edge 217 (B, first tick 218) replaces
+    # nothing, and 215 is the start edge and the timestamp (spec 4.4). The
+    # low run before the start bit's pulse (217..221, 4 clocks, under 2P =
+    # 4.18) is not long, the one after it (227..232) is: it begins at the
+    # pulse's end, a third falling edge, so the long start comes after tick
+    # 233 (B + 7) with lbase = next_age = 7, to DATA, the tick sample of
+    # B + 6 (231) being 0 (spec 4.3, "Which edge Y is"): placed for B.
+    "seven_start_right_behind_stop_pulse_2p09": {
+        "inc": INC_2P09,
+        "frames": [(48.98, [0xA5, 0x8D])],
+        "pulses": [(215, 215, 0), (222, 226, 1)],
+        "runs": [(49, 0), (66, 1), (83, 0), (100, 1), (116, 0), (150, 1), (167, 0), (183, 1),
+                 (215, 0), (216, 1), (217, 0), (222, 1), (227, 0), (233, 1), (250, 0),
+                 (267, 1), (300, 0), (350, 1)],
+        "edges": {0xA5: 49, 0x8D: 217},
+        "window": (209, 233),
+        "ticks": [(210, 1), (212, 1), (214, 1), (216, 1), (218, 0), (220, 0), (222, 1),
+                  (224, 1), (226, 1), (228, 0), (231, 0), (233, 1)],
+        "bits": [("0xA5's stop bit", (200, 216), [201, 203, 205, 208, 210, 212, 214, 216],
+                  (215, 215), []),
+                 ("0x8D's start bit", (217, 232), [218, 220, 222, 224, 226, 228, 231],
+                  (222, 226), [222, 224, 226])],
+        "lock": {"clear": (183, 214),
+                 "held": [((216, 216), [216]), ((222, 226), [222, 224, 226])]},
+        "applies": [],
+        "records": [(0xA5, 49), (0x8D, 215)],
+    },
+    # Three clocks of idle line (249..251) between 0xA5's stop bit (228..248)
+    # and 0x8D. The stop pulse 241..246 (5 clocks, under 2P = 5.2) lies on
+    # exactly the tick samples 241, 244, 246, from the clock of the first to
+    # that of the third: the filter does not pass it, and the stop sample's
+    # votes (233..244) read 1. Its edge loads the edge register (the line high
+    # since 207); the high run 247..251 holds the two tick samples 249 and
+    # 251, and the third, 254, is already low: the lock holds, 0x8D's edge 252
+    # (B, first tick 254) replaces nothing, and 241 is the start edge and the
+    # timestamp (spec 4.4). The start bit's first low run (252..258, 6 clocks)
+    # is long: the long start comes after tick 259 (B + 2) with next_age 2 and
+    # age 7 (A the tick sample 241), placed for B with A in reserve; the
+    # re-qualification on tick B + 6 (270) votes 1, 1, 1, 0, 0, the pulse a
+    # bare run (the clocks 258 and 265 low), so 0: the frame stays at B.
+    "seven_start_idle3_behind_stop_pulse_2p6": {
+        "inc": INC_2P6,
+        "frames": [(40.1, [0xA5]), (251.1, [0x8D])],
+        "pulses": [(241, 246, 0), (259, 264, 1)],
+        "runs": [(41, 0), (61, 1), (82, 0), (103, 1), (124, 0), (165, 1), (186, 0), (207, 1),
+                 (241, 0), (247, 1), (252, 0), (259, 1), (265, 0), (272, 1), (293, 0),
+                 (314, 1), (356, 0), (418, 1)],
+        "edges": {0xA5: 41, 0x8D: 252},
+        "window": (236, 272),
+        "ticks": [(236, 1), (238, 1), (241, 0), (244, 0), (246, 0), (249, 1), (251, 1),
+                  (254, 0), (257, 0), (259, 1), (262, 1), (264, 1), (267, 0), (270, 0),
+                  (272, 1)],
+        "bits": [("0xA5's stop bit", (228, 248), [228, 231, 233, 236, 238, 241, 244, 246],
+                  (241, 246), [241, 244, 246]),
+                 ("0x8D's start bit", (252, 271), [254, 257, 259, 262, 264, 267, 270],
+                  (259, 264), [259, 262, 264])],
+        "lock": {"clear": (207, 240),
+                 "held": [((247, 251), [249, 251]), ((259, 264), [259, 262, 264])]},
+        "applies": [],
+        "records": [(0xA5, 41), (0x8D, 241)],
+    },
+    # Four clocks of idle line (198..201) between 0xA5's stop bit (181..197)
+    # and 0x8D. The one-sample low pulse 196 falls between the tick samples
+    # 195 and 197; its edge loads the edge register (the line high since
+    # 164). The high run 197..201 holds exactly the three tick samples 197,
+    # 199, 201, from its first clock to its last and no clock beyond them
+    # (high_early 0, high_ticks 3 only in the cycle the start bit is already
+    # low): the lock holds, 0x8D's edge 202 (B, first tick 203) replaces
+    # nothing, and 196 is the start edge and the timestamp (spec 4.4). The
+    # start bit's first low run (202..207, 5 clocks) is long: the long start
+    # comes after tick 208 (B + 2) with next_age 2 and age 5, to START placed
+    # for B; the re-qualification on tick B + 6 (216) votes the pulse's bare
+    # run and two lows, 0.
+    "seven_start_idle4_behind_stop_pulse_2p09": {
+        "inc": INC_2P09,
+        "frames": [(29.82, [0xA5]), (201.12, [0x8D])],
+        "pulses": [(196, 196, 0), (208, 212, 1)],
+        "runs": [(30, 0), (47, 1), (64, 0), (80, 1), (97, 0), (131, 1), (147, 0), (164, 1),
+                 (196, 0), (197, 1), (202, 0), (208, 1), (213, 0), (218, 1), (235, 0),
+                 (252, 1), (285, 0), (335, 1)],
+        "edges": {0xA5: 30, 0x8D: 202},
+        "window": (193, 218),
+        "ticks": [(193, 1), (195, 1), (197, 1), (199, 1), (201, 1), (203, 0), (205, 0),
+                  (208, 1), (210, 1), (212, 1), (214, 0), (216, 0), (218, 1)],
+        "bits": [("0xA5's stop bit", (181, 197), [183, 185, 187, 189, 191, 193, 195, 197],
+                  (196, 196), []),
+                 ("0x8D's start bit", (202, 217), [203, 205, 208, 210, 212, 214, 216],
+                  (208, 212), [208, 210, 212])],
+        "lock": {"clear": (164, 195),
+                 "held": [((197, 201), [197, 199, 201]), ((208, 212), [208, 210, 212])]},
+        "applies": [],
+        "records": [(0xA5, 30), (0x8D, 196)],
+    },
 }
+
+
+def edge_register(line, tick_stamps, first, last):
+    """The values the edge register of spec 4.4 holds in rx_i cycles
+    first..last, worked out from rx_i and its tick samples: a falling edge
+    loads it while edge_lock is clear, and sets the lock; the lock clears in
+    a cycle with the line high and high_ticks 3, or on a tick with
+    high_ticks 2 and high_early (the run began before its first tick
+    sample). Its other clear, a frame completion that sets the filter, does
+    not come in the cases that use this: the last data bit of each frame
+    behind which a start bit follows is high, and the filter passes it and
+    the stop bit."""
+    ticks = set(tick_stamps)
+    edge, lock, high_ticks, high_early = None, 0, 3, 1
+    values = set()
+    for cycle in range(last + 1):
+        level, prev, tick = line[cycle], line[cycle - 1] if cycle else 1, cycle in ticks
+        if level == 0 and prev == 1 and not lock:
+            edge, lock = cycle, 1
+        elif level == 1 and (high_ticks == 3 or (tick and high_ticks == 2 and high_early)):
+            lock = 0
+        if level == 0:
+            high_ticks = 0
+        elif tick:
+            if high_ticks == 0:
+                high_early = prev
+            high_ticks = min(high_ticks + 1, 3)
+        if cycle >= first:
+            values.add(edge)
+    return values
+
+
+def check_lock(name, case, line, tick_stamps, bit_clocks):
+    """The case's high runs around its stop pulse on rx_i: the one before it
+    holds three tick samples and a clock beyond them, before the first or
+    after the third, and clears the edge lock (spec 4.4); the ones after it
+    hold the tick samples listed and no such clock, and do not. Each
+    record's timestamp is the edge register's value (edge_register) from
+    its byte's start edge through data bit 0, high in every byte of these
+    cases, in which the start is placed (a long start to DATA in its first
+    samples)."""
+    def high_run(first, last):
+        assert all(line[c] for c in range(first, last + 1)) and not line[first - 1] \
+            and not line[last + 1], f"{name}: rx_i is not high exactly in {first}..{last}"
+        return [stamp for stamp in tick_stamps if first <= stamp <= last]
+
+    def releases(first, last, on):
+        return len(on) >= 3 and (on[0] > first or on[2] < last)
+    first, last = case["lock"]["clear"]
+    on = high_run(first, last)
+    assert releases(first, last, on), \
+        f"{name}: the high run {first}..{last} on tick samples {on} leaves the edge lock set"
+    for (first, last), want in case["lock"]["held"]:
+        on = high_run(first, last)
+        assert on == want and not releases(first, last, on), \
+            f"{name}: the high run {first}..{last} on tick samples {on} clears the edge lock"
+    for (edge, byte), (record_byte, stamp) in zip(edges_of(case["frames"], bit_clocks),
+                                                   case["records"]):
+        bit0 = math.ceil(edge + bit_clocks)
+        assert byte == record_byte and all(line[c] for c in range(bit0, math.ceil(
+            edge + 2 * bit_clocks))), f"{name}: data bit 0 of {byte:#x} is not high"
+        bit0_end = next(c for c in range(bit0, len(line)) if line[c] == 0) - 1
+        held = edge_register(line, tick_stamps, math.ceil(edge), bit0_end)
+        assert held == {stamp}, (
+            f"{name}: the edge register holds {sorted(held)} from {byte:#x}'s start edge "
+            f"{math.ceil(edge)} through data bit 0 ({bit0_end}), the case's timestamp {stamp}")
 
 
 async def apply_in_cycles(bench, chans, glb, applies):
@@ -705,6 +879,8 @@ async def run_line_case(dut, name):
                       "%d..%d (%d clock samples) covers %s", name, tick_clocks, what, bit_first,
                       bit_last, in_bit, pulse_first, pulse_last, pulse_last - pulse_first + 1,
                       on_pulse)
+    if "lock" in case:
+        check_lock(name, case, line, tick_stamps, bit_clocks)
 
     # The applies and the cycles they fall on: cfg_apply_i high in the
     # case's cycles; the filter's flip on the third low tick sample of the
@@ -807,3 +983,32 @@ async def t3_os8_start_deferred_twice_3p1(dut):
     0; applies in 85 and 86 changing pattern byte 0, adopted in 86, where the start would
     come, and 87; the start in 88, a tick. Record 0x55 at 75, a hit with no flag."""
     await run_line_case(dut, "start_deferred_twice_3p1")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_seven_start_right_behind_stop_pulse_2p09(dut):
+    """2.09 clocks a tick: 0xA5 from 49 with a one-sample low pulse in its stop bit (215), then
+    0x8D right behind it from 217, a high pulse of 5 clock samples (222..226) on the third to
+    fifth of its start bit's seven tick samples, data bit 0 high. Records 0xA5 at 49 and 0x8D
+    at 215 (the pulse's edge), each a hit with no flag; 0x8D placed for its own edge."""
+    await run_line_case(dut, "seven_start_right_behind_stop_pulse_2p09")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_seven_start_idle3_behind_stop_pulse_2p6(dut):
+    """2.6 clocks a tick: 0xA5 from 41 with a low pulse of 6 clock samples (241..246) in its stop
+    bit, three clocks of idle line, then 0x8D from 252, a high pulse of 6 clock samples
+    (259..264) on the third to fifth of its start bit's seven tick samples, data bit 0 high.
+    Records 0xA5 at 41 and 0x8D at 241 (the pulse's edge), each a hit with no flag; 0x8D
+    placed for its own edge."""
+    await run_line_case(dut, "seven_start_idle3_behind_stop_pulse_2p6")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def t3_os8_seven_start_idle4_behind_stop_pulse_2p09(dut):
+    """2.09 clocks a tick: 0xA5 from 30 with a one-sample low pulse in its stop bit (196), four
+    clocks of idle line, then 0x8D from 202, a high pulse of 5 clock samples (208..212) on the
+    third to fifth of its start bit's seven tick samples, data bit 0 high. Records 0xA5 at 30
+    and 0x8D at 196 (the pulse's edge), each a hit with no flag; 0x8D placed for its own
+    edge."""
+    await run_line_case(dut, "seven_start_idle4_behind_stop_pulse_2p09")
