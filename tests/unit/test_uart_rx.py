@@ -304,6 +304,13 @@ class Expected:
         self.low_long = low_long or [0] * end
         self.dropped = model.dropped
         self.false_starts = model.false_starts
+        # the 8x long starts (cycle, lbase, state entered), those that keep
+        # the start edge in reserve (cycle, the cycle that ended the
+        # reserve, how), the cycles refusing one, and the deferrals
+        self.long_starts = list(model.long_starts)
+        self.long_alts = list(model.long_alts)
+        self.long_refused = list(model.long_refused)
+        self.defers = list(model.defers)
         self.set_cycles = list(model.set_cycles)
         sets = set(self.set_cycles)
         self.filt_set = [int(c in sets) for c in range(end)]
@@ -2028,14 +2035,40 @@ def spec_placement(stim, exp, ts_edge, with_shift=False):
     Z: B and B for A before S (in DATA, PARITY or a stop bit) with sync_i
     high on S or the tick after it; min(B, A + 2) and A for A before S
     otherwise, on S or on the tick after it; A and A for A later; A and B
-    at most seven ticks before E (the 3-bit ages). Returns (max(Y, min(E -
-    4, Z + 2)), the tick index the samples are placed for, or Y itself for a
-    long start, which has no bounds; est, its distance from E, the base for
-    a long start). ``with_shift``: the shift (the placed tick less the
-    bound) as a third value."""
+    at most seven ticks before E (the 3-bit ages). A long start has no
+    table of Y and no bounds ("Which edge Y is"): it is placed for B
+    (lbase = next_age, E - B), shift 0, except that one with lbase 2 and
+    age 7 (E - A) keeps A in reserve, and a re-qualification on tick B + 6
+    that reads 1 at its tick (vote_at) places it for A. Returns (max(Y,
+    min(E - 4, Z + 2)), the tick index the samples are placed for, or that
+    of a long start; est, its distance from E, the ticks from that edge to
+    E for a long start: its base, or 7 for one placed for A). ``with_shift``:
+    the shift (the placed tick less the bound) as a third value."""
     if ts_edge not in exp.placements:
         exp.placements[ts_edge] = _spec_placement(stim, exp, ts_edge)
     return exp.placements[ts_edge] if with_shift else exp.placements[ts_edge][:2]
+
+
+def vote_at(exp, stim, index):
+    """Spec 4.3's sample value on tick ``index`` at 8x ("Sampling at
+    OVERSAMPLE = 8") from the inputs: the majority of the five tick samples
+    ending there, overturned for a bare run (exactly three votes of the
+    majority, consecutive, the clock sample before the first of them not of
+    that level and, for a run that does not end on this tick, the clock
+    sample after its last not either); 0 or 1, or None for a bare run of
+    the newest three, which the next clock sample decides."""
+    ticks = [stim.ticks[index - 4 + k] for k in range(5)]
+    votes = [exp.sync[t] for t in ticks]
+    before = [exp.sync[t - 1] for t in ticks[:3]]
+    after = [exp.sync[t + 1] for t in ticks[2:4]]
+    value = int(sum(votes) >= 3)
+    places = [k for k, vote in enumerate(votes) if vote == value]
+    if len(places) == 3 and places[2] - places[0] == 2 and before[places[0]] != value:
+        if places[0] == 2:
+            return None
+        if after[places[0]] != value:
+            return 1 - value
+    return value
 
 
 def _spec_placement(stim, exp, ts_edge):
@@ -2052,6 +2085,11 @@ def _spec_placement(stim, exp, ts_edge):
     falls = [c for c in range(ts_edge + 1, start)
              if not exp.sync[c] and exp.sync[c - 1] and exp.line[c]]
     first_b = first_tick(falls[0]) if falls and first_tick(falls[0]) <= last else first_a
+    if long_start:
+        placed = first_b
+        if last - first_b == 2 and last - first_a == 7 and vote_at(exp, stim, first_b + 6) == 1:
+            placed = first_a
+        return placed, last - placed, 0
     stops = []
     before = [f for f in exp.frames if f.start_cycle < start]
     if before:
@@ -2068,7 +2106,7 @@ def _spec_placement(stim, exp, ts_edge):
     else:
         follow, bound = first_a, first_a
     follow, bound = max(follow, last - 7), max(bound, last - 7)
-    placed = follow if long_start else max(follow, min(last - 4, bound + 2))
+    placed = max(follow, min(last - 4, bound + 2))
     return placed, last - placed, placed - bound
 
 
@@ -3122,10 +3160,13 @@ async def vote_run_kept_by_clock_after(dut):
 # does not flip before data bit 0 (among these frames the P 8.02 shape,
 # 0xBF), and the frame starts on the long start (spec 4.3, "Long start"):
 # one of its two low runs is long (spec 4.6), and the samples are placed
-# for A itself, base 2 where the run before the pulse is the long one (the
-# long start in the cycle after A + 2), base 7 where only the run after it
-# is (after A + 7, straight to DATA). At 16x none of this exists: the same
-# stimuli at the short tick period, as sent.
+# for A itself: base 2 where the run before the pulse is the long one (the
+# long start in the cycle after A + 2); where only the run after it is, the
+# pulse's end is the next edge B = A + 5, and the long start after A + 7 (B
+# + 2, age 7) keeps A in reserve, its re-qualification on B + 6 reading
+# data bit 0 high: to DATA placed for A, seven ticks before the arming tick
+# ("Which edge Y is"). At 16x none of this exists: the same stimuli at the
+# short tick period, as sent.
 START_THREE_SAMPLE_SHAPES = {0: (4, 1), 1: (4, 2), 2: (5, 2)}
 START_THREE_SAMPLE_GRIDS = {8: [("P 8.02", 32, 535_532_082)] + STOP_GRIDS[8],
                             16: STOP_GRIDS[16][1:]}
@@ -3173,11 +3214,15 @@ def long_start_base(stim, edge, first_tick, first):
     """At 8x, for a start bit from ``edge`` whose first tick is
     ``first_tick`` with a high pulse on its tick samples ``first`` ..
     ``first`` + 2 from the clock of the first through the clock of the
-    third, and data bit 0 high at the bit's end: the base of its long start
-    (spec 4.3, "Long start"), 2 where the low run before the pulse (from the
-    edge to the clock before the pulse) is long (spec 4.6), else 7 where the
-    run after it (from the clock after the pulse to data bit 0's rise, in a
-    start bit of OS-1 samples) is; None where neither is, or at 16x."""
+    third, and data bit 0 high at the bit's end: the ticks from the edge
+    its long start is placed for to its arming tick (spec 4.3, "Long
+    start"), 2 where the low run before the pulse (from the edge to the
+    clock before the pulse) is long (spec 4.6), else 7 where the run after
+    it (from the clock after the pulse to data bit 0's rise, in a start bit
+    of OS-1 samples) is: that run begins on the next edge, five ticks after
+    the start edge, and the re-qualification that reads data bit 0 high
+    places the frame for the start edge ("Which edge Y is"); None where
+    neither is, or at 16x."""
     if OS != 8:
         return None
     ticks = stim.ticks
@@ -3205,8 +3250,10 @@ async def start_pulse_three_samples_case(dut, start_len, name, seed):
     low run is long (spec 4.6) the long start in the cycle after the third
     tick places the frame for its first tick (base 2), before the filter's
     flip; so does the frame the filter does not pass at all (a start bit of
-    seven tick samples, data bit 0 high), base 7 where only its run after
-    the pulse is long (long_start_base; the case meant has one of the two).
+    seven tick samples, data bit 0 high), also where only its run after the
+    pulse is long: a long start for the pulse's end that keeps the start
+    edge in reserve and turns to it on data bit 0 (long_start_base, 7 ticks
+    from A at the arm; the case meant has one of the two).
     Returns the bases of the frames on a long start."""
     rng = random.Random(seed)
     await start(dut)
@@ -3274,10 +3321,11 @@ async def start_pulse_on_three_of_short_start(dut):
     samples, the pulse on its third to fifth, data bit 0 high: 0xBF): the
     filter does not flip before data bit 0, and the frame starts on the
     long start, placed for its first tick (base 2 with its low run before
-    the pulse long, base 7 with only the run after it). Every frame as
-    sent; the others placed as START_THREE_SAMPLE_SHAPES gives (the flip on
-    sample 7 is then data bit 0's first, low). At 16x every frame as
-    sent."""
+    the pulse long; with only the run after it, a long start for the
+    pulse's end that turns to the start edge, 7 ticks before the arm).
+    Every frame as sent; the others placed as START_THREE_SAMPLE_SHAPES
+    gives (the flip on sample 7 is then data bit 0's first, low). At 16x
+    every frame as sent."""
     bases = await start_pulse_three_samples_case(dut, OS - 1,
                                                  "start pulse on three of a short start",
                                                  "uart-rx-start-pulse-on-three-of-short-start")
@@ -3294,29 +3342,84 @@ async def start_pulse_on_three_of_short_start(dut):
 # the first clock after the tick before, "tick" on the clock of its first
 # tick sample. A high pulse from the clock of its first tick sample through
 # the clock of its last is under 2P where those ticks lie under 2P apart.
+# A long start is placed for lbase = next_age ticks back ("Which edge Y
+# is"): on a clean line for the start edge A, or for the next edge B where
+# a fall ends a high run that the edge lock keeps (spec 4.4); behind a low
+# pulse in the stop bit ahead whose edge the register takes, the start
+# bit's own edge is B, and a fall after a pulse in the start bit is a third
+# edge, which next_age does not follow.
 # TO_START: a start bit of OS-1 tick samples, a high pulse on its third to
 # fifth, the low run before the pulse from the first clock after the tick
 # before the start bit (about 3P - 2 clocks: long), data bit 0 high from
 # the first clock after the start bit's last tick: the long start in the
-# cycle after tick A + 2, base 2. TO_DATA: the same start bit with its edge
-# on its first tick's clock (the run before the pulse 2P - 1 clocks at
-# most: not long) and data bit 0 rising on its own first tick's clock (the
-# run after the pulse about 3P - 2 clocks: long), so that the run turns long
-# after tick A + 6: the long start after tick A + 7, base 7, straight to
-# DATA, its tick sample A + 6 low. REFUSED: low on the first two tick
-# samples from the clock of the first, high on the next two (a high run
-# the edge lock keeps), low on the next two from the clock after the tick
-# before them up to the clock of the one after (about 3P - 2 clocks: long
-# after tick A + 5), high from there: armed on tick A + 6, base 6, whose
-# tick sample Y + 6 = A + 6 is high, so nothing starts. (Base 7 has no such
-# case: a run long by tick E covers tick E - 1, Y + 6 at base 7.) FALSE:
-# low on two tick samples from the first clock after the tick before them
-# to the clock before the third (long), high from there: a long start
-# after tick A + 2 whose re-qualification on tick A + 6 reads high.
+# cycle after the start bit's tick 2, base 2 (no later edge by then).
+# AFTER_PULSE: the same start bit with its edge on its first tick's clock
+# (the run before the pulse 2P - 1 clocks at most: not long) and data bit 0
+# rising on its own first tick's clock (the run after the pulse about 3P -
+# 2 clocks: long), so that the run turns long after the start bit's tick 6
+# (after_pulse_fits): armed on its tick 7. Behind a stop pulse, base 7 (the
+# pulse's end a third edge), straight to DATA, its tick sample Y + 6 low.
+# On a clean line the pulse's end is the next edge, B = A + 5: lbase 2 with
+# age 7, the start edge A kept in reserve, and data bit 0, high, turns the
+# frame to it (long_start_edge_in_reserve).
+# REFUSED: low on the first two tick samples from the clock of the first,
+# high on the next two (a high run the edge lock keeps), low on the next
+# two from the clock after the tick before them up to the clock of the one
+# after (about 3P - 2 clocks: long after the start bit's tick 5), high from
+# there: armed on its tick 6. Behind a stop pulse, base 6, whose tick
+# sample Y + 6 is high, so nothing starts (base 7 has no such case: a run
+# long by tick E covers tick E - 1, Y + 6 at base 7). On a clean line the
+# fall after the high run is the next edge, B = A + 4: lbase 2 (age 6, no
+# reserve), a long start to START for B whose re-qualification on tick B +
+# 6 reads high, a false start.
+# BASE6_TO_DATA: low on two tick samples, high on two, low on three, each
+# from the clock of its first tick sample, the last run through the clock
+# of its last, data bit 0 high from the next clock: where those three ticks
+# lie 2P or more apart (base6_fits) that run is long in the cycle of its
+# last tick (spec 4.6), and the filter's flip there waits for the next
+# clock sample, which is high, and is abandoned (spec 4.2): behind a stop
+# pulse, armed on the start bit's tick 6, base 6, its tick sample Y + 6
+# low: straight to DATA.
+# FALSE: low on two tick samples from the first clock after the tick
+# before them to the clock before the third (long), high from there: a
+# long start after tick A + 2 whose re-qualification on tick A + 6 reads
+# high.
+# NEWEST: AFTER_PULSE with a low pulse under two ticks on data bit 0's tick
+# samples 2 to 4 (from the clock of the first through the clock of the
+# third), the rest of the frame high: on a clean line the re-qualification
+# of the reserve on tick B + 6 (data bit 0's sample 4) votes 1, 1, 0, 0, 0
+# after a high clock, a bare run of the newest three, which the next clock
+# sample, high, settles: a false start in the cycle after the tick.
 LONG_TO_START = [(0, 2, "early"), (1, 3, "tick"), (0, OS - 6, "early")]
-LONG_TO_DATA = [(0, 2, "tick"), (1, 3, "tick"), (0, OS - 6, "early")]
+LONG_AFTER_PULSE = [(0, 2, "tick"), (1, 3, "tick"), (0, OS - 6, "early")]
 LONG_REFUSED = [(0, 2, "tick"), (1, 2, "tick"), (0, 2, "early"), (1, 3 * OS, "tick")]
+LONG_BASE6_TO_DATA = [(0, 2, "tick"), (1, 2, "tick"), (0, OS - 5, "tick")]
 LONG_FALSE = [(0, 2, "early"), (1, 3 * OS, "tick")]
+LONG_NEWEST = LONG_AFTER_PULSE + [(1, 2, "tick"), (0, 3, "tick"), (1, 9 * OS, "early")]
+# On an idle line, ahead of a start shape: a low pulse of one clock on a
+# tick sample's clock, then two high tick samples, which keep the edge lock
+# (spec 4.4) and bring the filter's count back to saturation (spec 4.2):
+# the pulse's edge is the start edge, the shape's fall the next edge.
+IDLE_PULSE_AHEAD = [(0, 1, "tick"), (1, 2, "early")]
+# Low pulses under two ticks in the stop bit of a frame ahead (grid_frame's
+# pulses), two high tick samples after them, with the same effect: the frame
+# behind starts on its own edge B, the next edge. SHORT: one clock on the
+# stop bit's tick sample OS - 3, before its sample tick S (at 8x), the frame
+# right behind. ON_S: one clock on tick sample OS - 2 (S at 8x), then the
+# stop bit's last tick sample and one idle tick high: the start edge three
+# ticks before B, on S (a row of spec 4.3's table of Y, which the long start
+# does not read). FIVE: the three tick samples from OS - 5, from the clock
+# of the first through the clock of the third, the frame right behind, the
+# first five ticks before B: a long start to START on B + 2 then has age 7
+# and keeps the pulse's edge in reserve. (stop pulse, idle ticks after the
+# frame ahead) each.
+STOP_PULSE_SHORT = (OS - 3, 1)
+STOP_PULSE_ON_S = (OS - 2, 1)
+STOP_PULSE_FIVE = (OS - 5, 3)
+AHEAD_SHORT = (STOP_PULSE_SHORT, 0)
+AHEAD_ON_S = (STOP_PULSE_ON_S, 1)
+AHEAD_FIVE = (STOP_PULSE_FIVE, 0)
+AHEAD_CLEAN = (None, 0)
 LONG_START_GRIDS = START_THREE_SAMPLE_GRIDS
 
 
@@ -3328,16 +3431,21 @@ def change_at(stim, where):
     return stim._tick(stim.position)
 
 
-def long_shape(stim, period, shape, data=None, bit0_at="early", fits=None, first_at=None):
+def long_shape(stim, period, shape, data=None, bit0_at="early", fits=None, first_at=None,
+               sent=True):
     """On a high line, the start shape ``shape`` [(level, tick samples,
     where)] (the first entry low: the start edge), then with ``data`` an 8N1
     frame's data bits from data bit 0 (its change at ``bit0_at``) and the
     stop bit, OS tick samples each. Idle ticks first until ``fits(stim,
     first tick index)`` and ``first_at(first tick index)`` hold (each where
-    given). Returns (the frame's index or None, the
-    start edge's cycle, its first tick's index)."""
+    given). ``sent``: the frame is one the receiver must record (else its
+    bits go out on the line and nothing is expected of them). Returns (the
+    frame's index or None, the start edge's cycle, its first tick's
+    index)."""
     assert stim.level == 1 and stim.cfg.data_bits == 8 and stim.cfg.parity == PAR_NONE
-    for _ in range(16 * OS):
+    # (a tick grid whose spacings repeat every few ticks, with first_at
+    # picking one index in eight, drifts through its phases slowly)
+    for _ in range(64 * OS):
         if (fits is None or fits(stim, stim.position)) and (first_at is None or
                                                       first_at(stim.position)):
             break
@@ -3355,6 +3463,8 @@ def long_shape(stim, period, shape, data=None, bit0_at="early", fits=None, first
     for position, bit in enumerate(bits[1:], 1):
         at = change_at(stim, bit0_at) if position == 1 and bit != stim.level else None
         stim.hold(bit, OS, at=at)
+    if not sent:
+        return None, edge, first
     stim.intended.append((data, "ok"))
     stim.start_edges.append(edge)
     stim.plans.append(None)
@@ -3365,6 +3475,27 @@ def pulse_fits(period, pulse_first):
     """fits for long_shape: the high pulse on tick samples pulse_first ..
     pulse_first + 2 of the start bit lasts under 2P."""
     return lambda stim, first: span_under_two_periods(stim, first + pulse_first + 2, period)
+
+
+def after_pulse_fits(period, more=None):
+    """fits for LONG_AFTER_PULSE from its first tick A: the pulse under 2P,
+    the low run before it not long and the one after it long after tick A
+    + 6 (spec 4.6), so that long_start arms on tick A + 7; and ``more``
+    where given."""
+    def fits(stim, a):
+        n = long_from(stim, stim._tick(a + 4) + 1, stim._tick(a + 7) - 1)
+        return span_under_two_periods(stim, a + 4, period) and n is not None and \
+            n > stim._tick(a + 6) and \
+            not run_is_long(stim, stim._tick(a), stim._tick(a + 2) - 1) and \
+            (more is None or more(stim, a))
+    return fits
+
+
+def base6_fits(stim, b):
+    """fits for LONG_BASE6_TO_DATA from its first tick B: its last low run,
+    from the clock of tick B + 4 through the clock of B + 6, long (spec
+    4.6)."""
+    return run_is_long(stim, stim._tick(b + 4), stim._tick(b + 6))
 
 
 def long_from(stim, first, last):
@@ -3398,6 +3529,67 @@ def low_runs(stim, since, until):
 NEVER_CYCLE = 1 << 40
 
 
+def ahead_fits(stim, period, ahead, fits=None):
+    """holds(first tick index of a frame ahead) for frame_then_long with
+    ``ahead`` (stop pulse or None for a clean stop bit, idle ticks after
+    the frame): the stop pulse under 2P and ``fits(stim, the start shape's
+    first tick index)``."""
+    stop_pulse, idle = ahead
+    length = len(frame_bits(stim.cfg, 0)) * OS
+
+    def holds(first):
+        if stop_pulse is not None:
+            begin = first + length - OS + stop_pulse[0]
+            if not under_two_periods(stim, begin, begin + stop_pulse[1] - 1, period):
+                return False
+        return fits is None or fits(stim, first + length + idle)
+    return holds
+
+
+def frame_then_long(stim, ahead, shape, data=None, bit0_at="early"):
+    """From now, an 8N1 frame ahead (a random byte; with a stop pulse its
+    data bit 7 high, so that the edge lock has released before the stop
+    bit, and the pulse in its stop bit as grid_frame places it), the idle
+    ticks of ``ahead`` (stop pulse or None, idle ticks) and then
+    long_shape's ``shape`` (with ``data`` and ``bit0_at``). Behind a stop
+    pulse the edge register takes the pulse's edge and the lock keeps the
+    high run after it (spec 4.4; asserted at 8x): the shape's fall is the
+    next edge B, and its frame's timestamp the pulse's. Returns (the frame
+    ahead's index, its start edge, its first low tick sample, the shape's
+    frame index or None, the edge of its timestamp, its own fall, its first
+    tick's index)."""
+    stop_pulse, idle = ahead
+    ahead_data = stim.rng.getrandbits(8) | (0x80 if stop_pulse is not None else 0)
+    pulses = {} if stop_pulse is None else {len(frame_bits(stim.cfg, 0)) - 1: stop_pulse}
+    ahead_edge, ahead_first, spans = grid_frame(stim, ahead_data, pulses)
+    ahead_index = len(stim.intended) - 1
+    stim.idle(idle)
+    index, own_edge, first = long_shape(stim, None, shape, data, bit0_at)
+    ts_edge = own_edge
+    if stop_pulse is not None:
+        [(stop_fall, stop_rise)] = spans
+        kept = lock_kept(stim, stop_rise, own_edge)
+        assert OS == 16 or kept, "the edge lock released before the start edge"
+        if kept:
+            ts_edge = stop_fall
+            if index is not None:
+                stim.start_edges[index] = stop_fall
+    return ahead_index, ahead_edge, ahead_first, index, ts_edge, own_edge, first
+
+
+def long_behind(stim, period, ahead, shape, data=None, bit0_at="early", fits=None):
+    """frame_then_long after the fewest idle ticks that fit it
+    (ahead_fits)."""
+    holds = ahead_fits(stim, period, ahead, fits)
+    for _ in range(16 * OS):
+        if holds(stim.position):
+            break
+        stim.idle(1)
+    else:
+        raise AssertionError("no tick grid phase fits the frame ahead and the start shape")
+    return frame_then_long(stim, ahead, shape, data, bit0_at)
+
+
 async def run_long_case(dut, stim, label, seed, cases):
     """Model run, every output against the model in every cycle and the
     frames against the bytes sent and their start edges (run_stop_case); at
@@ -3412,19 +3604,29 @@ async def run_long_case(dut, stim, label, seed, cases):
 
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def long_start_to_start_and_to_data(dut):
-    """cp_rx_long_start (to START and to DATA), spec 4.3 ("Long start") and
-    4.6, target 3: 8N1 frames with data bit 0 high on an idle line whose
-    start bit of OS-1 tick samples holds a high pulse under two ticks on its
-    third to fifth (the filter never passes it): LONG_TO_START, its low run
-    before the pulse long, a long start in the cycle after tick A + 2 to
-    START (base 2), and LONG_TO_DATA, only its run after the pulse long, a
-    long start after tick A + 7 straight to DATA (base 7, the tick sample A
-    + 6 low). From the clock samples and the tick grid (spec 4.6): which
-    run is long, the arming tick, the start cycle right after it; every
-    frame as sent with its start edge's timestamp, placed for its first
-    tick (offset 0) at the base named, against the model in every cycle, at
-    tick periods 8.02, 54.254 and 3.3. The same stimuli at 16x (3.3), where
-    the filter passes the start bit, against the model."""
+    """cp_rx_long_start (to START and to DATA), spec 4.3 ("Long start",
+    "Which edge Y is") and 4.6, target 3: 8N1 frames with data bit 0 high
+    whose start bit of OS-1 tick samples holds a high pulse under two ticks
+    that the filter never passes: LONG_TO_START on an idle line, its low
+    run before the pulse long, a long start in the cycle after tick A + 2
+    to START (base 2); and behind a frame whose stop bit holds a low pulse
+    under two ticks (AHEAD_SHORT, before S, and AHEAD_ON_S, on S with an
+    idle tick after the frame: its edge the start edge and the frame's
+    timestamp, the start bit's edge B the next edge), the same (base 2 for
+    B, age 5: no start edge in reserve), LONG_AFTER_PULSE, only its run
+    after the pulse long, a long start after tick B + 7 straight to DATA
+    (base 7, the tick sample B + 6 low), and LONG_BASE6_TO_DATA, only its
+    last low run long, on its last tick, a long start after tick B + 6
+    straight to DATA (base 6, the arming tick's sample low), each placed
+    for B wherever the stop pulse lies. From the clock samples and the tick
+    grid (spec 4.6): which
+    run is long, the arming tick, the start cycle right after it and the
+    state it enters (idle_o 1 in it for START, an idle point, 0 for DATA);
+    every frame as sent with its timestamp, placed for its start bit's
+    first tick (offset 0) at the base named, no start edge kept in reserve,
+    against the model in every cycle, at tick periods 8.02, 54.254 and 3.3.
+    The same stimuli at 16x (3.3), where the filter passes the start bits,
+    against the model and as sent."""
     rng = random.Random("uart-rx-long-start-to-start-and-to-data")
     await start(dut)
     bases = []
@@ -3432,58 +3634,95 @@ async def long_start_to_start_and_to_data(dut):
         period = (1 << acc_w) / baud_inc
         stim = grid_stimulus(rng, acc_w, baud_inc)
         cases, arms = [], []
-        for shape, bit0_at, base in ((LONG_TO_START, "early", 2), (LONG_TO_DATA, "tick", 7)) * 2:
+        shapes = {2: (LONG_TO_START, "early", pulse_fits(period, 2)),
+                  7: (LONG_AFTER_PULSE, "tick", after_pulse_fits(period)),
+                  6: (LONG_BASE6_TO_DATA, "early", base6_fits)}
+        # (base, the frame ahead: None for an idle line)
+        for base, ahead in ((2, None), (2, AHEAD_ON_S), (7, AHEAD_SHORT), (7, AHEAD_ON_S),
+                            (6, AHEAD_SHORT), (6, AHEAD_ON_S)) * 2:
+            shape, bit0_at, fits = shapes[base]
             data = rng.getrandbits(8) | 1
-            index, edge, first = long_shape(stim, period, shape, data, bit0_at,
-                                            pulse_fits(period, 2))
-            runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
-            before, after = [long_from(stim, *run) is not None for run in runs[:2]]
+            if ahead is None:
+                index, edge, first = long_shape(stim, period, shape, data, bit0_at, fits)
+                own = edge
+            else:
+                *_, index, edge, own, first = long_behind(stim, period, ahead, shape, data,
+                                                          bit0_at, fits)
+            runs = low_runs(stim, own, stim.ticks[first + OS - 1])
+            longs = [long_from(stim, *run) is not None for run in runs]
             # the case meant: base 2 with the run before the pulse long,
-            # base 7 with only the run after it
-            assert OS == 16 or (before if base == 2 else after and not before), \
-                f"{grid}: low runs long {before, after}"
-            arms.append((index, arming_tick(stim, runs), first + base, edge))
+            # 7 and 6 with only the start bit's last low run long
+            assert OS == 16 or (longs[0] if base == 2 else longs[-1] and not any(longs[:-1])), \
+                f"{grid}: base {base}, low runs long {longs}"
+            arms.append((index, arming_tick(stim, runs), first, base))
             cases.append((index, edge, first, (0,), (base,)))
             bases.append(base)
             stim.idle(2 * OS)
         label = f"long start to START and to DATA, {grid}"
         exp = await run_long_case(dut, stim, label, f"long-start-{grid}", cases)
-        if OS == 8:
-            for index, arm, want_arm, edge in arms:
-                frame = exp.frames[index]
-                assert arm == want_arm and frame.start_cycle == stim.ticks[arm] + 1, \
-                    f"{label}: frame {index} armed on tick {arm} (want {want_arm}), started in " \
-                    f"cycle {frame.start_cycle}, the tick in {stim.ticks[arm]}"
+        if OS != 8:
+            continue
+        reserved = {cycle for cycle, *_ in exp.long_alts}
+        for index, arm, first, base in arms:
+            frame = exp.frames[index]
+            where = f"{label}: frame {index} (base {base})"
+            start_cycle = stim.ticks[first + base] + 1
+            assert arm == first + base and frame.start_cycle == start_cycle, \
+                f"{where}: armed on tick {arm} (want {first + base}), started in cycle " \
+                f"{frame.start_cycle}, want {start_cycle}"
+            entered = START if base == 2 else DATA
+            assert exp.state_at(start_cycle + 1) == entered and \
+                exp.idle[start_cycle] == int(base == 2), \
+                f"{where}: state {exp.state_at(start_cycle + 1)}, idle_o " \
+                f"{exp.idle[start_cycle]} in the start cycle"
+            assert base != 6 or exp.sync[stim.ticks[first + 6]] == 0, \
+                f"{where}: the arming tick's sample high"
+            assert start_cycle not in reserved, f"{where}: a start edge kept in reserve"
     if OS == 8:
-        dut._log.info("cover: cp_rx_long_start (to START base 2, to DATA base 7: %s)", bases)
+        dut._log.info("cover: cp_rx_long_start (to START base 2, to DATA base 7 and 6: %s)",
+                      bases)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def long_start_refused_or_false(dut):
-    """cp_rx_long_start (refused), spec 4.3 ("Long start") and 4.6: on an
-    idle line, LONG_REFUSED (long_start armed on tick A + 6, base 6, its
-    tick sample Y + 6 high: nothing starts, idle_o stays 1, no false start)
-    and LONG_FALSE (a long low run on two tick samples that the filter does
-    not pass: a long start to START after tick A + 2 whose re-qualification
-    on tick A + 6 reads high, a false start: idle_o 0 from the cycle after
-    tick A + 2 through tick A + 6, no record). From the clock samples and
-    the tick grid: the run long, the arming tick, the tick sample of Y + 6;
-    an 8N1 frame after each, as sent. Against the model in every cycle at
-    tick periods 8.02, 54.254 and 3.3; the same stimuli at 16x (3.3), where
+    """cp_rx_long_start (refused), spec 4.3 ("Long start", "Which edge Y
+    is") and 4.6: LONG_REFUSED behind a frame whose stop bit holds a low
+    pulse under two ticks (AHEAD_SHORT, AHEAD_ON_S; the start bit's edge B
+    the next edge, the fall after its high run a third one): long_start armed
+    on tick B + 6, base 6, its tick sample Y + 6 high: nothing starts,
+    idle_o stays 1, no false start; LONG_FALSE on an idle line (a long low
+    run on two tick samples that the filter does not pass: a long start to
+    START after tick A + 2 whose re-qualification on tick A + 6 reads high,
+    a false start: idle_o 0 from the cycle after tick A + 2 through tick A
+    + 6, no record); and LONG_REFUSED on an idle line, where the fall after
+    its high run is the next edge B = A + 4 (lbase 2, age 6: no start edge
+    in reserve): a long start to START after tick A + 6, placed for B, whose
+    re-qualification on tick B + 6 reads high, a false start there. From
+    the clock samples and the tick grid: the run long, the arming tick, the
+    tick sample of Y + 6 and the re-qualification's vote (vote_at); an 8N1
+    frame after each, as sent. Against the model in every cycle at tick
+    periods 8.02, 54.254 and 3.3; the same stimuli at 16x (3.3), where
     nothing starts from them either."""
     rng = random.Random("uart-rx-long-start-refused-or-false")
     await start(dut)
-    refused = false = 0
+    counts = {"refused": 0, "false": 0, "false on the next edge": 0}
     for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
         period = (1 << acc_w) / baud_inc
         stim = grid_stimulus(rng, acc_w, baud_inc)
         shapes = []
-        for kind, shape in (("refused", LONG_REFUSED), ("false", LONG_FALSE)) * 2:
-            _, edge, first = long_shape(stim, period, shape)
-            runs = low_runs(stim, edge, stim.ticks[first + 5])
+        # (arming tick, re-qualification tick) from the shape's first tick
+        ticks_of = {"refused": (6, None), "false": (2, 6), "false on the next edge": (6, 10)}
+        for kind, ahead in (("refused", AHEAD_SHORT), ("refused", AHEAD_ON_S), ("false", None),
+                            ("false on the next edge", None)) * 2:
+            if kind == "refused":
+                *_, own, first = long_behind(stim, period, ahead, LONG_REFUSED)
+            else:
+                _, own, first = long_shape(stim, period, LONG_FALSE if kind == "false"
+                                           else LONG_REFUSED)
+            runs = low_runs(stim, own, stim.ticks[first + 5])
             arm = arming_tick(stim, runs)
-            base = 6 if kind == "refused" else 2
-            assert OS == 16 or arm == first + base, f"{grid}: {kind} armed on {arm}"
+            assert OS == 16 or arm == first + ticks_of[kind][0], \
+                f"{grid}: {kind} armed on {arm}"
             shapes.append((kind, first))
             stim.frame(rng.getrandbits(8))
             stim.idle(2 * OS)
@@ -3494,24 +3733,31 @@ async def long_start_refused_or_false(dut):
         ticks = stim.ticks
         for kind, first in shapes:
             where = f"{label}: {kind} from tick {first}"
+            arm, requal = ticks_of[kind]
             if kind == "refused":
                 assert exp.sync[ticks[first + 6]] == 1, f"{where}: Y + 6 sampled low"
                 window = range(ticks[first] - 1, ticks[first + 6 + OS])
                 assert all(exp.idle[c] for c in window), f"{where}: the receiver left HUNT"
-                refused += 1
+                assert ticks[first + 6] + 1 in exp.long_refused, \
+                    f"{where}: no refusal in cycle {ticks[first + 6] + 1}"
             else:
-                # the long start in the cycle after tick A + 2 (still
+                # the long start in the cycle after the arming tick (still
                 # HUNT), START from the next through the re-qualification
-                # tick A + 6, a false start there
-                busy = range(ticks[first + 2] + 2, ticks[first + 6] + 1)
-                assert not any(exp.idle[c] for c in busy) and exp.idle[ticks[first + 6] + 1], \
-                    f"{where}: idle_o {[exp.idle[c] for c in busy]}"
-                false += 1
-        assert len(exp.false_starts) == sum(1 for kind, _ in shapes if kind == "false"), \
+                # tick, a false start there
+                assert vote_at(exp, stim, first + requal) == 1, \
+                    f"{where}: re-qualification vote {vote_at(exp, stim, first + requal)}"
+                busy = range(ticks[first + arm] + 2, ticks[first + requal] + 1)
+                assert not any(exp.idle[c] for c in busy) and \
+                    exp.idle[ticks[first + requal] + 1] and \
+                    ticks[first + requal] in exp.false_starts, \
+                    f"{where}: idle_o {[exp.idle[c] for c in busy]}, false starts " \
+                    f"{exp.false_starts}"
+            counts[kind] += 1
+        assert len(exp.false_starts) == sum(1 for kind, _ in shapes if kind != "refused"), \
             f"{label}: false starts {exp.false_starts}"
     if OS == 8:
-        dut._log.info("%d long starts refused at base 6, %d false starts after a long start",
-                      refused, false)
+        dut._log.info("long starts refused at base 6, false starts after a long start (for "
+                      "the start edge, for the next edge): %s", counts)
         dut._log.info("cover: cp_rx_long_start (refused by its re-qualification sample)")
 
 
@@ -3577,44 +3823,201 @@ async def long_start_held_through_adoption(dut):
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def long_start_gap_from_gap_early(dut):
-    """cp_rx_gap (long start), spec 4.3 ("Long start", "Idle gap"): the first
-    frame after reset a LONG_TO_DATA frame (a long start after tick A + 7,
-    base 7), idle_gap set so that the idle count in the cycle after tick A
-    + 2, where a clean start would have come (gap_early), is just at the
-    threshold (idle_gap x 8 ticks: gap set), or one tick short of it (gap
-    clear, though the count at the long start, five ticks later, is over
-    it): the count is every tick from reset through tick A + 2 (in HUNT on a
-    high filtered line). Frame as sent, its gap flag as reckoned, against
-    the model in every cycle at tick periods 8.02, 54.254 and 3.3; the same
-    stimuli at 16x (3.3) against the model."""
+    """cp_rx_gap (long start), spec 4.3 ("Long start", "Which edge Y is",
+    "Idle gap"): the first frame after reset on a long start more than two
+    ticks after its start edge A, which takes the gap flag from gap_early:
+    LONG_AFTER_PULSE, a long start after tick A + 7 for the next edge A + 5
+    that keeps A in reserve and turns to it on data bit 0; and
+    IDLE_PULSE_AHEAD then LONG_AFTER_PULSE, whose start edge A is the idle
+    pulse's and start bit's edge the next edge B = A + 3, a long start after
+    tick B + 7 straight to DATA (base 7). idle_gap set so that the idle
+    count in the cycle after tick A + 2, the tick that made age 2
+    (gap_early), is just at the threshold (idle_gap x 8 ticks: gap set), or
+    one tick short of it (gap clear, though the count at the long start is
+    over it): the count is every tick from reset through tick A + 2 (in
+    HUNT on a high filtered line). Frame as sent with the timestamp of A,
+    placed for A or B with 7 ticks to the arm, its gap flag as reckoned,
+    against the model in every cycle at tick periods 8.02, 54.254 and 3.3;
+    the same stimuli at 16x (3.3) against the model and as sent."""
     rng = random.Random("uart-rx-long-start-gap")
     await start(dut)
-    flags = []
+    flags = {"turned to A": [], "base 7": []}
     for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
         period = (1 << acc_w) / baud_inc
-        for short in (0, 1):
-            stim = GridStimulus(rng, acc_w, baud_inc)
-            stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
-            # ticks 0 .. A + 2 counted: A + 3 = idle_gap x 8 - short
-            index, edge, first = long_shape(
-                stim, period, LONG_TO_DATA, rng.getrandbits(8) | 1, "tick",
-                pulse_fits(period, 2), lambda at: at >= 16 and (at + 3 + short) % 8 == 0)
-            gap_bits = (first + 3 + short) // 8
-            # the settings from cycle 0 on, now that the count is known
-            assert stim.cfg_schedule[-1][0] == 0
-            stim.cfg = ChCfg(**{**stim.cfg.__dict__, "idle_gap": gap_bits})
-            stim.cfg_schedule[-1] = (0, stim.cfg)
-            stim.idle(2 * OS)
-            label = f"long start gap flag, {grid}, idle count {first + 3} for idle_gap " \
-                    f"{gap_bits}"
-            exp = await run_long_case(dut, stim, label, f"long-gap-{grid}-{short}",
-                                      [(index, edge, first, (0,), (7,))])
-            if OS == 8:
+        for kind in flags:
+            for short in (0, 1):
+                stim = GridStimulus(rng, acc_w, baud_inc)
+                stim.set_cfg(data_bits=8, parity=PAR_NONE, two_stop=0)
+                # the start bit's first tick from A
+                own = 0 if kind == "turned to A" else 3
+                shape = LONG_AFTER_PULSE if own == 0 else IDLE_PULSE_AHEAD + LONG_AFTER_PULSE
+                # ticks 0 .. A + 2 counted: A + 3 = idle_gap x 8 - short
+                index, edge, first = long_shape(
+                    stim, period, shape, rng.getrandbits(8) | 1, "tick",
+                    lambda stim, a, own=own: after_pulse_fits(period)(stim, a + own),
+                    lambda at: at >= 16 and (at + 3 + short) % 8 == 0)
+                assert own == 0 or lock_kept(stim, stim.ticks[first] + 1, stim.ticks[first + 3]), \
+                    f"{grid}: the edge lock released after the idle pulse"
+                gap_bits = (first + 3 + short) // 8
+                # the settings from cycle 0 on, now that the count is known
+                assert stim.cfg_schedule[-1][0] == 0
+                stim.cfg = ChCfg(**{**stim.cfg.__dict__, "idle_gap": gap_bits})
+                stim.cfg_schedule[-1] = (0, stim.cfg)
+                stim.idle(2 * OS)
+                label = f"long start gap flag, {kind}, {grid}, idle count {first + 3} for " \
+                        f"idle_gap {gap_bits}"
+                exp = await run_long_case(dut, stim, label, f"long-gap-{grid}-{own}-{short}",
+                                          [(index, edge, first + own, (0,), (7,))])
+                if OS != 8:
+                    continue
                 frame = exp.frames[index]
                 assert frame.gap == 1 - short, f"{label}: gap {frame.gap}"
-                flags.append(frame.gap)
+                start_cycle = stim.ticks[first + own + 7] + 1
+                if own == 0:
+                    # the reserve's re-qualification on tick A + 11 reads 1
+                    assert (start_cycle, stim.ticks[first + 11], "A") in exp.long_alts, \
+                        f"{label}: reserves {exp.long_alts}"
+                else:
+                    assert (start_cycle, 7, DATA) in exp.long_starts, \
+                        f"{label}: long starts {exp.long_starts}"
+                flags[kind].append(frame.gap)
     if OS == 8:
-        dut._log.info("long starts at base 7: gap flags %s from gap_early", flags)
+        dut._log.info("long starts after the start edge's tick 2: gap flags from gap_early %s",
+                      flags)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def long_start_edge_in_reserve(dut):
+    """cp_rx_long_alt, spec 4.3 ("Long start", "Which edge Y is", START,
+    HUNT "Deferred start") and 4.6, target 3: at 8x long starts to START
+    with lbase 2 and age 7, which keep the start edge A in reserve:
+    LONG_TO_START right behind a frame whose stop bit holds STOP_PULSE_FIVE
+    (its first tick five before the start bit's own edge B, the next edge):
+    re-qualified on tick B + 6 on the start bit's pulse and two low samples
+    (a bare run, voted 0), placed for B, the timestamp the stop pulse's
+    edge; LONG_AFTER_PULSE on an idle line and right behind a frame with a
+    clean stop bit (only the run after the pulse long, data bit 0 high),
+    the pulse's end the next edge B = A + 5: the re-qualification on tick B
+    + 6 votes data bit 0's first five samples, 1 at the tick, and the frame
+    goes on to DATA placed for A (tcnt 5), the timestamp A's; LONG_NEWEST,
+    the same with a low pulse under two ticks on data bit 0's samples 2 to
+    4: the re-qualification a bare run of the newest three, settled high by
+    the next clock sample, a false start in the cycle after the tick, not a
+    turn, no record; LONG_AFTER_PULSE with adopt_i in the cycle W that
+    places the start (and in the next) and the channel disabled (cfg_i
+    enable 0) from the cycle after the adoptions: the deferral and the
+    reserve dropped, nothing recorded; enabled again on the idle line,
+    LONG_FALSE (a long start to START, age 2, whose re-qualification reads
+    high) is a false start, not turned by a reserve left behind. Each
+    followed by an 8N1 frame, twice each. From the inputs and the tick
+    grid: the arming tick, the start cycle after it (idle_o 1 there, 0 from
+    the next through the re-qualification tick), the re-qualification's
+    vote (vote_at), the placement (spec_placement), the false starts; the
+    model's record of each reserve and how it ended. Every frame as sent
+    with its timestamp, against the model in every cycle, at tick periods
+    8.02, 54.254 and 3.3. At 16x (3.3), where the filter passes these start
+    bits, the first three, which send frames, as sent and against the
+    model."""
+    rng = random.Random("uart-rx-long-start-edge-in-reserve")
+    await start(dut)
+    kinds = ["on B", "turned to A", "turned to A behind a frame"]
+    if OS == 8:
+        kinds += ["newest", "disabled after 1 adoption", "disabled after 2 adoptions"]
+    seen = {kind: 0 for kind in kinds}
+    for grid, acc_w, baud_inc in LONG_START_GRIDS[OS]:
+        period = (1 << acc_w) / baud_inc
+        stim = grid_stimulus(rng, acc_w, baud_inc)
+        cases, shapes = [], []
+        for kind in kinds * 2:
+            data = rng.getrandbits(8) | 1
+            after = None
+            if kind == "on B":
+                *_, index, edge, own, first = long_behind(
+                    stim, period, AHEAD_FIVE, LONG_TO_START, data, "early",
+                    pulse_fits(period, 2))
+                arm, requal = first + 2, first + 6
+                cases.append((index, edge, first, (0,), (2,)))
+            elif kind.startswith("turned"):
+                if kind == "turned to A":
+                    index, own, first = long_shape(stim, period, LONG_AFTER_PULSE, data, "tick",
+                                                   after_pulse_fits(period))
+                else:
+                    *_, index, _, own, first = long_behind(stim, period, AHEAD_CLEAN,
+                                                           LONG_AFTER_PULSE, data, "tick",
+                                                           after_pulse_fits(period))
+                arm, requal = first + 7, first + 11
+                cases.append((index, own, first, (0,), (7,)))
+            elif kind == "newest":
+                index, own, first = long_shape(stim, period, LONG_NEWEST, fits=after_pulse_fits(
+                    period, lambda stim, a: span_under_two_periods(stim, a + 11, period)))
+                arm, requal = first + 7, first + 11
+            else:
+                adopts = int(kind.split()[2])
+                index, own, first = long_shape(stim, period, LONG_AFTER_PULSE, data, "tick",
+                                               after_pulse_fits(period), sent=False)
+                arm, requal = first + 7, None
+                w = stim.ticks[arm] + 1
+                stim.adopts |= {w + k for k in range(adopts)}
+                stim.cfg_schedule.append((w + adopts, ChCfg(**{**stim.cfg.__dict__,
+                                                               "enable": 0})))
+                stim.idle(2 * OS)
+                stim.set_cfg(enable=1)
+                _, after_edge, after = long_shape(stim, period, LONG_FALSE)
+            if OS == 8:
+                runs = low_runs(stim, own, stim.ticks[first + OS - 1])
+                assert arming_tick(stim, runs) == arm, f"{grid}: {kind} armed on " \
+                    f"{arming_tick(stim, runs)}, want {arm}"
+            shapes.append((kind, index, first, arm, requal, after))
+            stim.idle(OS)
+            stim.frame(rng.getrandbits(8))
+            stim.idle(2 * OS)
+        label = f"long start with its start edge in reserve, {grid}"
+        exp = await run_long_case(dut, stim, label, f"long-alt-{grid}", cases)
+        if OS != 8:
+            continue
+        ticks = stim.ticks
+        reserves = {cycle: (end, how) for cycle, end, how in exp.long_alts}
+        false_starts = 0
+        for kind, index, first, arm, requal, after in shapes:
+            where = f"{label}: {kind} from tick {first}"
+            start_cycle = ticks[arm] + 1
+            if kind.startswith("disabled"):
+                adopts = int(kind.split()[2])
+                drop = start_cycle + adopts
+                assert reserves.get(start_cycle) == (drop, "dropped") and any(
+                    (d["place"], d["end"], d["how"]) == (start_cycle, drop, "disabled")
+                    for d in exp.defers), \
+                    f"{where}: reserve {reserves.get(start_cycle)}, deferrals {exp.defers}"
+                assert ticks[after + 6] in exp.false_starts and \
+                    vote_at(exp, stim, after + 6) == 1, \
+                    f"{where}: no false start on tick {after + 6} after the enable"
+                false_starts += 1
+                seen[kind] += 1
+                continue
+            cycle = ticks[requal]
+            vote = vote_at(exp, stim, requal)
+            want = {"on B": (0, "B"), "newest": (None, "newest")}.get(kind, (1, "A"))
+            assert (vote, reserves.get(start_cycle)) == (want[0], (cycle, want[1])), \
+                f"{where}: vote {vote} on tick {requal}, reserve {reserves.get(start_cycle)}"
+            assert exp.idle[start_cycle] and not any(
+                exp.idle[c] for c in range(start_cycle + 1, cycle + 1)) and \
+                exp.state_at(start_cycle + 1) == START and exp.state_at(cycle + 1) == DATA, \
+                f"{where}: idle_o {exp.idle[start_cycle:cycle + 2]}"
+            if kind == "newest":
+                # settled high by the next clock sample: HUNT after it
+                assert exp.sync[cycle + 1] == 1 and cycle + 1 in exp.false_starts and \
+                    exp.idle[cycle + 2] and not exp.idle[cycle + 1], \
+                    f"{where}: false starts {exp.false_starts}"
+                false_starts += 1
+            else:
+                assert exp.frames[index].start_cycle == start_cycle, \
+                    f"{where}: started in cycle {exp.frames[index].start_cycle}"
+            seen[kind] += 1
+        assert len(exp.false_starts) == false_starts, f"{label}: false starts {exp.false_starts}"
+    if OS == 8:
+        dut._log.info("long starts with the start edge in reserve: %s", seen)
+        dut._log.info("cover: cp_rx_long_alt (passed on the next edge, turned to the start "
+                      "edge)")
 
 
 # ------------------------------------------- deferred starts at 8x (spec 2.3, 4.3)
@@ -3725,20 +4128,26 @@ class DeferCase:
     tick's cycle + 1: the filter's flip, the long start's arming tick or
     the false start before it, spec 4.3); ``adopts`` the adoption cycles from W on; at 8x
     ``requal`` the index of its re-qualification tick where a lead of 3
-    puts it on the first tick after W, ``fails`` whether that reads high (a
+    puts it on the first tick after W, or where the adoptions reach it or
+    a reserve (below) names it (plan: taken in the deferral only where it
+    comes in one of its cycles), ``fails`` whether that reads high (a
     false start), ``late`` whether that vote is left to the next clock
     sample (a false start then comes in the cycle after the tick), ``firm``
     whether W itself starts straight to DATA (a long start to DATA);
     ``placed`` (reference tick index, offset, est) for check_placements on
     the line without adoptions, None where spec_placement does not apply
-    (a start right after a false start)."""
+    (a start right after a false start); ``reserve`` "A" or "B" for a long
+    start that keeps its start edge in reserve (spec 4.3, "Which edge Y
+    is"), its re-qualification on tick ``requal`` turning it to the start
+    edge A or passing on the next edge B (in START where the deferral ends
+    before that tick)."""
 
     def __init__(self, kind, label, index, edge, flip, adopts, requal=None, fails=False,
-                 firm=False, placed=None, late=False):
+                 firm=False, placed=None, late=False, reserve=None):
         self.kind, self.label, self.index, self.edge = kind, label, index, edge
         self.flip, self.adopts = flip, adopts
         self.requal, self.fails, self.firm, self.placed = requal, fails, firm, placed
-        self.late = late
+        self.late, self.reserve = late, reserve
         self.w = None
 
     def plan(self, ticks):
@@ -3968,6 +4377,16 @@ class DeferResults:
         rec = await drive_recorded(dut, exp, label)
         await release(dut)
         failures = check_defer_run(stim, cases, ref, rec, label)
+        # the model's reserves: placed in W, ended on the re-qualification
+        # tick as named, on both lines
+        for case in cases:
+            if OS != 8 or case.reserve is None:
+                continue
+            want = (case.w, stim.ticks[case.requal], case.reserve)
+            for run, line in (("without adoptions", plain), ("with them", exp)):
+                if want not in line.long_alts:
+                    failures.setdefault(case.label, []).append(
+                        f"{run}: model reserves {line.long_alts}, want {want}")
         model = mismatches_by_case(cases, [(c, f"without adoptions: {w}")
                                            for c, w in ref.mismatches] + rec.mismatches, label)
         self.cases += [case.label for case in cases]
@@ -3976,14 +4395,18 @@ class DeferResults:
         dut._log.info("%s: %d cases, %d not as sent or not as without the adoptions, %d with a "
                       "model mismatch", label, len(cases), len(failures), len(model))
 
-    def finish(self, dut, required):
+    def finish(self, dut, required, required_how=()):
         """Logs and asserts: at 8x every (kind, adoption cycles, how, where)
-        of ``required`` reached (how None: any), every case as sent and as
-        without the adoptions, and none with a model mismatch."""
+        of ``required`` reached (how None: any) and every (kind, how) of
+        ``required_how`` with any adoption cycles and place, every case as
+        sent and as without the adoptions, and none with a model
+        mismatch."""
         if OS == 8:
             missing = [want for want in required if not any(
                 (kind, adopts, where) == (want[0], want[1], want[3]) and
                 want[2] in (None, how) for kind, adopts, how, where in self.reached)]
+            missing += [want for want in required_how if not any(
+                (kind, how) == want for kind, _, how, _ in self.reached)]
             assert not missing, f"{self.name}: not reached {missing}; no tick grid phase " \
                                 f"fits {self.unreachable}"
         for what, cases in (("not as sent, not as without the adoptions or not as spec 4.3 "
@@ -4220,10 +4643,25 @@ async def deferred_filter_start(dut):
 # long_shape builds them: to START, a high pulse under two ticks on its
 # samples 2 to 4 (2 to 3 where three tick samples never lie under 2P), the
 # low run before it from the first clock after the tick before A long, so
-# that long_start arms on tick A + 2 (base 2); to DATA, LONG_TO_DATA (base
-# 7, armed on tick A + 7), where three tick samples lie under 2P.
+# that long_start arms on tick A + 2 (base 2); where three tick samples lie
+# under 2P, to DATA, LONG_AFTER_PULSE behind a frame with AHEAD_SHORT (the
+# first of each pair) or AHEAD_ON_S (base 7, armed on tick B + 7), and the
+# two that keep the start edge in reserve (long_start_edge_in_reserve):
+# LONG_TO_START right behind a frame with AHEAD_FIVE (armed on tick B + 2,
+# its re-qualification on tick B + 6 on the next edge B, placed for B), and
+# LONG_AFTER_PULSE on an idle line (armed on tick A + 7, its
+# re-qualification on tick A + 11 reading data bit 0 high: placed for A).
 def long_to_start_shape(count):
     return [(0, 2, "early"), (1, count, "tick"), (0, OS - 3 - count, "early")]
+
+
+def ahead_case(label, ahead):
+    """The DeferCase of the frame ahead of a case (frame_then_long's first
+    three values): no adoption, its start the filter's flip on its third low
+    tick sample, placed for its first (est 2)."""
+    index, edge, first = ahead
+    return DeferCase("frame ahead", f"{label}: the frame ahead", index, edge, first + 2, 0,
+                     placed=(first, 0, 2))
 
 
 async def deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
@@ -4238,12 +4676,9 @@ async def deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
         return under_two_periods(stim, a + 2, a + 1 + count, period) and n is not None and \
             n > stim._tick(a + 1)
 
-    def to_data_fits(a):
-        # the run before the pulse not long, the one after it long after
-        # tick A + 6: armed on tick A + 7
-        n = long_from(stim, stim._tick(a + 4) + 1, stim._tick(a + 7) - 1)
-        return under_two_periods(stim, a + 2, a + 4, period) and n is not None and \
-            n > stim._tick(a + 6) and not run_is_long(stim, stim._tick(a), stim._tick(a + 2) - 1)
+    def armed(label, own, first, arm):
+        runs = low_runs(stim, own, stim.ticks[first + OS - 1])
+        assert OS == 16 or arming_tick(stim, runs) == first + arm, f"{label}: armed"
 
     for repeat in range(2):
         for adopts, gap in defer_categories(period):
@@ -4264,10 +4699,42 @@ async def deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
                                                   f"2-{1 + count}")
                 index, edge, first = long_shape(stim, period, long_to_start_shape(count),
                                                 rng.getrandbits(8) | 1)
-                runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
-                assert OS == 16 or arming_tick(stim, runs) == first + 2, f"{label}: armed"
+                armed(label, edge, first, 2)
                 cases.append(DeferCase("long to START", label, index, edge, first + 2, adopts,
                                        placed=(first, 0, 2)))
+            # the start edge in reserve: passed on the next edge B, turned to A
+            on_b = defer_label(grid, "long start on the next edge B, the stop pulse's edge in "
+                                     "reserve", adopts, gap) + f" #{repeat}"
+            to_a = defer_label(grid, "long start turned to the start edge A", adopts, gap) + \
+                f" #{repeat}"
+            if not three_sample_pulses_fit(period):
+                results.unreachable += [on_b, to_a]
+                continue
+            stim.idle(rng.randint(*DEFER_IDLE))
+            for count in (3, 2):
+                more = phase_for(stim, ahead_fits(stim, period, AHEAD_FIVE,
+                                                  lambda stim, b: gap_at(stim, b + 2) == gap
+                                                  and to_start_fits(b, count)))
+                if more is not None:
+                    break
+            else:
+                results.unreachable.append(on_b)
+            if more is not None:
+                stim.idle(more)
+                on_b += f", high on start samples 2-{1 + count}"
+                *ahead, index, edge, own, first = frame_then_long(
+                    stim, AHEAD_FIVE, long_to_start_shape(count), rng.getrandbits(8) | 1)
+                armed(on_b, own, first, 2)
+                cases += [ahead_case(on_b, ahead),
+                          DeferCase("long alt B", on_b, index, edge, first + 2, adopts,
+                                    requal=first + 6, placed=(first, 0, 2), reserve="B")]
+            if defer_place(stim, lambda a: gap_at(stim, a + 7) == gap and
+                           after_pulse_fits(period)(stim, a), to_a, results.unreachable):
+                index, edge, first = long_shape(stim, period, LONG_AFTER_PULSE,
+                                                rng.getrandbits(8) | 1, "tick")
+                armed(to_a, edge, first, 7)
+                cases.append(DeferCase("long alt A", to_a, index, edge, first + 7, adopts,
+                                       requal=first + 11, placed=(first, 0, 7), reserve="A"))
         # straight to DATA in W: never deferred, adopt_i there changes nothing
         for adopts in (1, 2):
             what = "long start to DATA (base 7), adopt_i in its start cycle W"
@@ -4275,67 +4742,78 @@ async def deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
             if not three_sample_pulses_fit(period):
                 results.unreachable.append(label)
                 continue
-            if defer_place(stim, to_data_fits, label, results.unreachable):
-                index, edge, first = long_shape(stim, period, LONG_TO_DATA,
-                                                rng.getrandbits(8) | 1, "tick")
-                runs = low_runs(stim, edge, stim.ticks[first + OS - 1])
-                assert OS == 16 or arming_tick(stim, runs) == first + 7, f"{label}: armed"
-                cases.append(DeferCase("long to DATA", label, index, edge, first + 7, adopts,
-                                       firm=True, placed=(first, 0, 7)))
+            stop = (AHEAD_SHORT, AHEAD_ON_S)[repeat]
+            if defer_place(stim, ahead_fits(stim, period, stop, after_pulse_fits(period)), label,
+                           results.unreachable):
+                *ahead, index, edge, own, first = frame_then_long(
+                    stim, stop, LONG_AFTER_PULSE, rng.getrandbits(8) | 1, "tick")
+                armed(label, own, first, 7)
+                cases += [ahead_case(label, ahead),
+                          DeferCase("long to DATA", label, index, edge, first + 7, adopts,
+                                    firm=True, placed=(first, 0, 7))]
     stim.idle(2 * OS)
     await results.run(dut, stim, cases, grid, f"{seed}-{grid}")
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def deferred_long_start(dut):
-    """cp_rx_long_adopt and cp_rx_start_firm (a long start to DATA), spec
-    2.3, 4.3 ("Deferred start", "Long start") and 4.6: at tick periods of
-    2.0, 2.1, 2.5 and 3.1 clocks, 8N1 frames with data bit 0 high whose
-    7-sample start bit holds a high pulse under two ticks that the filter
-    does not pass before the long start: to START (base 2, armed on tick A
-    + 2), with adopt_i in the cycle W after the arming tick and in the next,
-    on the tick grid phases that put the next tick in the second adoption
-    cycle, in the start cycle, or after the deferral, twice each; to DATA
-    (LONG_TO_DATA, base 7, armed on tick A + 7; only where three tick
-    samples lie under 2P, P 2.1 and 3.1), with adopt_i in its start cycle
-    W and in the next: W is no idle point (idle_o 0), it starts the frame
-    whatever adopt_i. From the clock samples and the tick grid (spec 4.6):
-    the arming tick; on the line without adoptions the start in the cycle
-    after it, placed for A. With the adoptions each frame as sent, and its
-    data, flags, timestamp, gap flag, hit and stop strobe cycle those of
-    the line without them (the DUT's own run of it, checked against the
-    bytes sent too); idle_o as spec 4.3 defers the start, or 0 in W for the
-    start to DATA. Both runs against the model in every cycle, model
-    mismatches reported apart. At 16x, where the filter passes these start
-    bits, the same stimuli with adopt_i from the model's start cycle, as
-    sent and as without the adoptions (data, flags, timestamp)."""
+    """cp_rx_long_adopt, cp_rx_long_alt (deferred) and cp_rx_start_firm (a
+    long start to DATA), spec 2.3, 4.3 ("Deferred start", "Long start",
+    "Which edge Y is") and 4.6: at tick periods of 2.0, 2.1, 2.5 and 3.1
+    clocks, 8N1 frames with data bit 0 high whose 7-sample start bit holds
+    a high pulse under two ticks that the filter does not pass before the
+    long start: to START (base 2, armed on tick A + 2), with adopt_i in the
+    cycle W after the arming tick and in the next, on the tick grid phases
+    that put the next tick in the second adoption cycle, in the start
+    cycle, or after the deferral, twice each; where three tick samples lie
+    under 2P (P 2.1, 2.5 and 3.1), the same for the two long starts to
+    START that keep the start edge in reserve (the re-qualification, in
+    START after the deferral, passing on the next edge B, and reading data
+    bit 0 high: turned to DATA placed for A), and to DATA (LONG_AFTER_PULSE
+    behind a stop pulse, base 7, armed on tick B + 7) with adopt_i in its
+    start cycle W and in the next: W is no idle point (idle_o 0), it starts
+    the frame whatever adopt_i. From the clock samples and the tick grid
+    (spec 4.6): the arming tick; on the line without adoptions the start in
+    the cycle after it, placed for A or B as named, the frames ahead placed
+    for their first low tick sample. With the adoptions each frame as sent,
+    and its data, flags, timestamp, gap flag, hit and stop strobe cycle
+    those of the line without them (the DUT's own run of it, checked
+    against the bytes sent too); idle_o as spec 4.3 defers the start, or 0
+    in W for the start to DATA. Both runs against the model in every cycle,
+    model mismatches reported apart. At 16x, where the filter passes these
+    start bits, the same stimuli with adopt_i from the model's start cycle,
+    as sent and as without the adoptions (data, flags, timestamp)."""
     rng = random.Random("uart-rx-deferred-long-start")
     await start(dut)
     results = DeferResults("deferred long start")
     for grid, acc_w, baud_inc in DEFER_GRIDS:
         await deferred_long_cases(dut, results, grid, acc_w, baud_inc, rng,
                                   "deferred-long-start")
-    results.finish(dut, [("long to START", adopts, "START", where)
+    results.finish(dut, [(kind, adopts, "START", where)
+                         for kind in ("long to START", "long alt B", "long alt A")
                          for adopts, where in DEFER_PLACES] +
                    [("long to DATA", adopts, "DATA", "no tick in the deferral")
                     for adopts in (1, 2)])
     if OS == 8:
-        dut._log.info("cover: cp_rx_long_adopt, cp_rx_start_firm (a long start to DATA)")
+        dut._log.info("cover: cp_rx_long_adopt, cp_rx_long_alt (deferred), cp_rx_start_firm (a "
+                      "long start to DATA)")
 
 
 # A long start to START placed with a lead of 3 (base 5), its
-# re-qualification on the first tick after W (spec 4.3, "Long start"):
-# low on tick sample A from the first clock after the tick before, high on
-# A + 1 and A + 2 (a high run the edge lock keeps), low from the first
-# clock after A + 2 to the clock before A + 5, a run that turns long after
-# tick A + 4 (spec 4.6), high on A + 5 from its clock: armed on tick A + 5,
-# base 5. The re-qualification on tick A + 6 votes A + 2 .. A + 6: low on A
-# + 6 passes it (then low through A + 7, data bits from A + 8), high fails
-# it (a false start; the line stays high). Neither this vote nor that of
-# the flip five ticks late is ever a bare run of the newest three (spec
-# 4.3): here three low votes A + 4 .. A + 6 after a high clock, or three
-# high ones after A + 2 and A + 3 low, leave no low run long by tick A + 5;
-# there the flip on E needs E - 2 .. E low.
+# re-qualification on the first tick after W (spec 4.3, "Long start"),
+# behind a frame with AHEAD_SHORT (the first of each pair) or AHEAD_ON_S, so
+# that the start bit's edge B is the next edge and the falls after it third
+# edges (next_age follows none of them): low on tick sample B from the first
+# clock after the tick before, high on B + 1 and B + 2 (a high run the edge
+# lock keeps), low from the first clock after B + 2 to the clock before B +
+# 5, a run that turns long after tick B + 4 (spec 4.6), high on B + 5 from
+# its clock: armed on tick B + 5, base 5. The re-qualification on tick B + 6
+# votes B + 2 .. B + 6: low on B + 6 passes it (then low through B + 7, data
+# bits from B + 8), high fails it (a false start; the line stays high).
+# Neither this vote nor that of the flip five ticks late is ever a bare run
+# of the newest three (spec 4.3): here three low votes B + 4 .. B + 6 after
+# a high clock, or three high ones after B + 2 and B + 3 low, leave no low
+# run long by tick B + 5; there the flip on E needs E - 2 .. E low.
 REQUAL_LONG_PASS = [(0, 1, "early"), (1, 2, "early"), (0, 2, "early"), (1, 1, "tick"),
                     (0, 2, "early")]
 REQUAL_LONG_FAIL = [(0, 1, "early"), (1, 2, "early"), (0, 2, "early"), (1, 3 * OS, "tick")]
@@ -4356,6 +4834,13 @@ REQUAL_LONG_FAIL = [(0, 1, "early"), (1, 2, "early"), (0, 2, "early"), (1, 3 * O
 REQUAL_LATE = [(0, 1, "tick"), (1, 1, "early"), (0, 2, "early"), (1, 1, "early"), (0, 2, "tick")]
 REQUAL_LATE_PASS = REQUAL_LATE + [(1, 3, "tick"), (0, 1, "early")]
 REQUAL_LATE_FAIL = REQUAL_LATE + [(1, 3 * OS, "tick")]
+# The two long starts that keep the start edge in reserve (deferred_long_cases)
+# with adopt_i from W through the cycle of their re-qualification tick
+# (tick B + 6, four ticks after the arming tick B + 2): the deferral takes
+# the re-qualification in HUNT, passed on the next edge B or read 1 and
+# turned to DATA placed for A (spec 4.3, HUNT "Deferred start"). At 8x
+# only, where three tick samples lie under 2P.
+REQUAL_ALT_KINDS = ("alt B in HUNT", "alt A in HUNT")
 
 
 async def deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
@@ -4371,9 +4856,16 @@ async def deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
         return end - begin - 1 < 2 * period and \
             not run_is_long(stim, stim._tick(a), stim._tick(a + 2))
 
-    def long_fits(a):
-        n = long_from(stim, stim._tick(a + 2) + 1, stim._tick(a + 5) - 1)
-        return n is not None and n > stim._tick(a + 4)
+    def long_fits(stim, b):
+        n = long_from(stim, stim._tick(b + 2) + 1, stim._tick(b + 5) - 1)
+        return n is not None and n > stim._tick(b + 4)
+
+    def to_start_fits(stim, b):
+        # LONG_TO_START: the pulse under 2P, the run before it long by the
+        # clock before tick B + 2: armed on tick B + 2
+        n = long_from(stim, stim._tick(b - 1) + 1, stim._tick(b + 2) - 1)
+        return span_under_two_periods(stim, b + 4, period) and n is not None and \
+            n > stim._tick(b + 1)
 
     for repeat in range(2):
         for adopts, gap in defer_categories(period):
@@ -4395,17 +4887,21 @@ async def deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
                     # start bit, which places no frame as sent
                     results.unreachable.append(label)
                     continue
-                if not defer_place(stim, lambda a: gap_at(stim, a + 5) == gap and long_fits(a),
+                stop = (AHEAD_SHORT, AHEAD_ON_S)[repeat]
+                if not defer_place(stim, ahead_fits(stim, period, stop,
+                                                    lambda stim, b: gap_at(stim, b + 5) == gap
+                                                    and long_fits(stim, b)),
                                    label, results.unreachable):
                     continue
-                index, edge, first = long_shape(stim, period, REQUAL_LONG_FAIL if fails
-                                                else REQUAL_LONG_PASS,
-                                                None if fails else rng.getrandbits(8))
-                runs = low_runs(stim, edge, stim.ticks[first + 6])
+                *ahead, index, edge, own, first = frame_then_long(
+                    stim, stop, REQUAL_LONG_FAIL if fails else REQUAL_LONG_PASS,
+                    None if fails else rng.getrandbits(8))
+                runs = low_runs(stim, own, stim.ticks[first + 6])
                 assert OS == 16 or arming_tick(stim, runs) == first + 5, f"{label}: armed"
-                cases.append(DeferCase("base 5 " + ("high" if fails else "low"), label, index,
-                                       edge, first + 5, adopts, requal=first + 6, fails=fails,
-                                       placed=None if fails else (first, 0, 5)))
+                cases += [ahead_case(label, ahead),
+                          DeferCase("base 5 " + ("high" if fails else "low"), label, index,
+                                    edge, first + 5, adopts, requal=first + 6, fails=fails,
+                                    placed=None if fails else (first, 0, 5))]
             for fails in (False, True):
                 what = f"a start right after a false start (lead 3), its re-qualification " \
                        f"left to the next clock sample, {'high' if fails else 'low'}"
@@ -4423,42 +4919,76 @@ async def deferred_requal_cases(dut, results, grid, acc_w, baud_inc, rng, seed):
                 cases.append(DeferCase("late " + ("high" if fails else "low"), label, index,
                                        edge, first + 8, adopts, requal=first + 9, fails=fails,
                                        late=True))
+        for kind in REQUAL_ALT_KINDS:
+            what = {"alt B in HUNT": "passed on the next edge B",
+                    "alt A in HUNT": "turned to the start edge A"}[kind]
+            label = f"{grid}: long start with its start edge in reserve, {what} by the " \
+                    f"re-qualification in HUNT, adopt_i from W through its tick #{repeat}"
+            if OS == 16 or not three_sample_pulses_fit(period):
+                results.unreachable.append(label)
+                continue
+            if kind == "alt B in HUNT":
+                if not defer_place(stim, ahead_fits(stim, period, AHEAD_FIVE,
+                                                    to_start_fits), label, results.unreachable):
+                    continue
+                *ahead, index, edge, own, first = frame_then_long(
+                    stim, AHEAD_FIVE, LONG_TO_START, rng.getrandbits(8) | 1)
+                arm, requal, placed = first + 2, first + 6, (first, 0, 2)
+                cases.append(ahead_case(label, ahead))
+            else:
+                if not defer_place(stim, lambda a: after_pulse_fits(period)(stim, a), label,
+                                   results.unreachable):
+                    continue
+                index, edge, first = long_shape(stim, period, LONG_AFTER_PULSE,
+                                                rng.getrandbits(8) | 1, "tick")
+                own, arm, requal, placed = edge, first + 7, first + 11, (first, 0, 7)
+            runs = low_runs(stim, own, stim.ticks[first + OS - 1])
+            assert arming_tick(stim, runs) == arm, f"{label}: armed"
+            # adopt_i from W through the cycle of the re-qualification tick
+            adopts = stim.ticks[requal] - stim.ticks[arm]
+            cases.append(DeferCase(kind, label, index, edge, arm, adopts, requal=requal,
+                                   placed=placed, reserve=kind[4]))
     stim.idle(2 * OS)
     await results.run(dut, stim, cases, grid, f"{seed}-{grid}")
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="ms")
 async def deferred_requal_in_hunt(dut):
-    """cp_rx_defer_tick (a re-qualification in HUNT, passed and failed) and
-    cp_rx_start_firm (a deferred re-qualification), spec 2.3 and 4.3 (HUNT,
-    "Deferred start"): at tick periods of 2.0, 2.1, 2.5 and 3.1 clocks,
-    starts placed with a lead of 3, whose re-qualification comes on the
-    first tick after W, with adopt_i in W and in the next cycle, on the
-    tick grid phases that put that tick in the second adoption cycle (the
-    re-qualification is taken there, adopt_i changes nothing), in the
-    start cycle after one or two adoption cycles, or after the deferral:
-    the filter's flip five ticks late (FLIP_FIVE_LATE_PULSE: est 5, the
-    samples two ticks after A; where the low run before the pulse is not
-    long), re-qualified low; a long start with base 5 (REQUAL_LONG_PASS,
-    REQUAL_LONG_FAIL) re-qualified low (straight to DATA) or high (a false
-    start, no frame); a start on a line still low right after a false
-    start (REQUAL_LATE), its re-qualification a vote left to the next
-    clock sample, settled low (straight to DATA) or high (a false start in
-    the next cycle); twice each. Inside the deferral the re-qualification
-    cycle is no idle point (idle_o 0 there, whatever it reads); straight
-    to DATA from it, or HUNT after it (after the next cycle for a vote left
-    to it) on a false start. On the line without adoptions, from the
-    inputs: the start in the cycle after its flip's, arming or false
-    start's tick, placed where spec 4.3 places it (but for a start right
-    after a false start), or the false start; for REQUAL_LATE the votes
-    meant.
-    With them: each frame as sent, its data, flags, timestamp, gap flag,
-    hit and stop strobe cycle those of the line without them (the DUT's own
-    run, checked against the bytes sent too), no frame from a false start.
-    Both runs against the model in every cycle, model mismatches reported
-    apart. At 16x the five-late frames and the shapes re-qualified high
-    (nothing starts there), adopt_i from the model's start cycle, as sent
-    and as without the adoptions (data, flags, timestamp)."""
+    """cp_rx_defer_tick (a re-qualification in HUNT, passed and failed),
+    cp_rx_long_alt (in HUNT) and cp_rx_start_firm (a deferred
+    re-qualification), spec 2.3 and 4.3 (HUNT, "Deferred start", "Which
+    edge Y is"): at tick periods of 2.0, 2.1, 2.5 and 3.1 clocks, starts
+    placed with a lead of 3, whose re-qualification comes on the first tick
+    after W, with adopt_i in W and in the next cycle, on the tick grid
+    phases that put that tick in the second adoption cycle (the
+    re-qualification is taken there, adopt_i changes nothing), in the start
+    cycle after one or two adoption cycles, or after the deferral: the
+    filter's flip five ticks late (FLIP_FIVE_LATE_PULSE: est 5, the samples
+    two ticks after A; where the low run before the pulse is not long),
+    re-qualified low; a long start with base 5 behind a stop pulse
+    (REQUAL_LONG_PASS, REQUAL_LONG_FAIL) re-qualified low (straight to DATA)
+    or high (a false start, no frame); a start on a line still low right
+    after a false start (REQUAL_LATE), its re-qualification a vote left to
+    the next clock sample, settled low (straight to DATA) or high (a false
+    start in the next cycle); twice each. And, at 8x where three tick
+    samples lie under 2P, the two long starts that keep the start edge in
+    reserve (REQUAL_ALT_KINDS) with adopt_i from W through their
+    re-qualification tick, four ticks on: passed on the next edge, and read
+    1 and turned to DATA placed for the start edge, both in HUNT. Inside
+    the deferral the re-qualification cycle is no idle point (idle_o 0
+    there, whatever it reads); straight to DATA from it, or HUNT after it
+    (after the next cycle for a vote left to it) on a false start. On the
+    line without adoptions, from the inputs: the start in the cycle after
+    its flip's, arming or false start's tick, placed where spec 4.3 places
+    it (but for a start right after a false start), or the false start; for
+    REQUAL_LATE the votes meant. With them: each frame as sent, its data,
+    flags, timestamp, gap flag, hit and stop strobe cycle those of the line
+    without them (the DUT's own run, checked against the bytes sent too), no
+    frame from a false start. Both runs against the model in every cycle,
+    model mismatches reported apart. At 16x the five-late frames and the
+    shapes re-qualified high (nothing starts there), adopt_i from the
+    model's start cycle, as sent and as without the adoptions (data, flags,
+    timestamp)."""
     rng = random.Random("uart-rx-deferred-requal-in-hunt")
     await start(dut)
     results = DeferResults("deferred re-qualification in HUNT")
@@ -4468,7 +4998,8 @@ async def deferred_requal_in_hunt(dut):
     results.finish(dut, [(kind, adopts, how, where) for kind, how in (
         ("five late", "DATA"), ("base 5 low", "DATA"), ("base 5 high", "false"),
         ("late low", "DATA"), ("late high", "late false"))
-        for adopts, where in DEFER_REQUAL_PLACES])
+        for adopts, where in DEFER_REQUAL_PLACES],
+        [(kind, "DATA") for kind in REQUAL_ALT_KINDS])
     if OS == 8:
-        dut._log.info("cover: cp_rx_defer_tick (a re-qualification in HUNT), cp_rx_start_firm "
-                      "(a deferred re-qualification)")
+        dut._log.info("cover: cp_rx_defer_tick (a re-qualification in HUNT), cp_rx_long_alt (in "
+                      "HUNT), cp_rx_start_firm (a deferred re-qualification)")
