@@ -54,7 +54,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.uart import UartSource
 
 from model.ot_types import ChCfg, Frame, PAR_EVEN, PAR_NONE, PAR_ODD, baud_inc_for
-from model.rx_model import DATA, START, STATE_NAMES, PhaseAccumulator, RxModel
+from model.rx_model import START, STATE_NAMES, PhaseAccumulator, RxModel
 
 PARAMS = ast.literal_eval(os.environ.get("OT_TEST_PARAMS", "{}"))
 VARIANT = os.environ.get("OT_TEST_VARIANT", "os16")
@@ -284,6 +284,7 @@ class ChannelBench:
         self.model_stop_high_line_low = model.stop_high_line_low
         self.model_set_cycles = model.set_cycles
         self.model_long_starts = model.long_starts
+        self.model_long_alts = model.long_alts
         return expected
 
     def source(self, bits, stop_bits, bit_ns):
@@ -2492,6 +2493,17 @@ def t3_long_starts_by(bench):
     return dict(sorted(long_by.items()))
 
 
+def t3_long_alts_by(bench):
+    """The model's long starts with the start edge in reserve (spec 4.3,
+    "Which edge Y is") counted by outcome: "B" (re-qualified on the next
+    edge), "A" (turned to the start edge, to DATA), "newest" (left to the
+    next clock sample) or "dropped"."""
+    alts_by = {}
+    for _, _, how in bench.model_long_alts:
+        alts_by[how] = alts_by.get(how, 0) + 1
+    return dict(sorted(alts_by.items()))
+
+
 async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     """8N1 frames at the nominal rate (tick period ``tick`` clocks, idle_gap
     1, the framing and break triggers on): at every place in the tick
@@ -2509,8 +2521,12 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
     line first shows it, in this harness); every frame and hit also as the
     model gives it. With ``base_seven`` the tick pattern must give start bits whose low run
     before a pulse on the third to fifth tick samples is not long (spec
-    4.6): the run after the pulse starts the frame, straight to DATA (spec
-    4.3, "Which edge Y is")."""
+    4.6): behind a clean stop bit, with data bit 0 high, the run after the
+    pulse starts the frame on the long start, to START placed for the
+    pulse's end (lbase 2, age 7) with the start edge in reserve, and the
+    re-qualification, reading data bit 0, turns it to DATA placed for the
+    start edge (spec 4.3, "Which edge Y is"); the model must take at least
+    one such."""
     rng = random.Random(seed)
     bench, grid, period, bit_ps, increment, limit, gap, earliest, places, combos = \
         await t3_seven_channel(dut, tick)
@@ -2603,11 +2619,16 @@ async def t3_seven_sweep(dut, tick, seed, base_seven=False):
         f"{label}: {len(bench.frames)} records for {len(expected)} frames sent"
     assert not wrong, f"{label}: {len(wrong)} frames not as sent, first {wrong[:6]}"
     dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
-                  "state): %s", label, len(expected), t3_long_starts_by(bench))
+                  "state): %s; with the start edge in reserve, by outcome: %s", label,
+                  len(expected), t3_long_starts_by(bench), t3_long_alts_by(bench))
     states = {state for _, _, state in bench.model_long_starts}
     assert START in states, f"{label}: no long start to START"
     if base_seven:
-        assert DATA in states, f"{label}: no long start straight to DATA"
+        long_of = {cycle: (base, state) for cycle, base, state in bench.model_long_starts}
+        turned = [cycle for cycle, _, how in bench.model_long_alts
+                  if how == "A" and long_of.get(cycle) == (2, START)]
+        assert turned, (f"{label}: no long start to START (lbase 2) with the start edge in "
+                        f"reserve turned to it: {t3_long_alts_by(bench)}")
 
 
 @only("t3_seven_os8_a", timeout_time=1500, timeout_unit="ms")
@@ -2631,15 +2652,18 @@ async def t3_seven_sweep_9p44_os8(dut):
 # Tick periods under three clocks. At 2.1 a start bit of seven tick samples
 # can have its first three within floor(2P) clocks of its edge, so that the
 # low run before a pulse on its third to fifth is not long and the run after
-# the pulse starts the frame, straight to DATA (spec 4.3, "Which edge Y is");
-# at 2.2 and 2.6 the run before it is long, as at three clocks or more.
+# the pulse starts the frame: a long start to START placed for the pulse's
+# end with the start edge in reserve, turned to that edge, to DATA, by its
+# re-qualification (spec 4.3, "Which edge Y is"); at 2.2 and 2.6 the run
+# before it is long, as at three clocks or more.
 
 
 @only("t3_seven_os8_c", timeout_time=300, timeout_unit="ms")
 async def t3_seven_sweep_2p1_os8(dut):
     """cp_rx_long_start: T3 at 8x, tick period 2.1 clocks (baud_inc
     round(2^32 / 2.1)): the seven-sample sweep, pulses of 1..5 clock
-    samples, also with low runs before the pulse that are not long
+    samples, also with low runs before the pulse that are not long, whose
+    long starts keep the start edge in reserve and turn to it
     (t3_seven_sweep)."""
     await t3_seven_sweep(dut, 2.1, "channel-rx-t3-seven-2p1-os8", base_seven=True)
 
@@ -2816,8 +2840,9 @@ async def t3_seven_stop_sweep(dut, tick, seed, late_long_start=False):
     if model_error is not None:
         raise model_error
     dut._log.info("%s: %d frames as sent and as the model; the model's long starts by (base, "
-                  "state): %s; frame completions that set the filter: %d", label, len(expected),
-                  t3_long_starts_by(bench), len(bench.model_set_cycles))
+                  "state): %s; with the start edge in reserve, by outcome: %s; frame completions "
+                  "that set the filter: %d", label, len(expected), t3_long_starts_by(bench),
+                  t3_long_alts_by(bench), len(bench.model_set_cycles))
     assert bench.model_long_starts, f"{label}: no long start"
 
 
