@@ -472,9 +472,9 @@ START
   ``tcnt <= 0`` and bit index 0; else **false start**: back to HUNT, nothing
   is recorded, no trigger, no history change (at OS = 8 a vote decided by
   the next clock sample can turn the DATA into a false start one cycle
-  later, and a long start that keeps its start edge in reserve goes on to
-  DATA placed for that edge instead, below, "Long start"). Otherwise
-  ``tcnt++``.
+  later, below). At OS = 8 a 1 at the tick of a long start that keeps its
+  start edge in reserve is no false start: the frame goes on to DATA placed
+  for that edge (below, "Long start"). Otherwise ``tcnt++``.
 
 DATA
   On a tick with ``tcnt == OS-1``: sample ``bv`` as data bit *i* (LSB
@@ -785,8 +785,9 @@ only for a run that ended before the filter passed it, in the cycle after
 the third tick at or after the run's first clock, where a clean start bit's
 flip would come: the run's first tick is two ticks before the arming tick.
 The samples are placed for *Y*, the start bit's own edge, without the bounds
-of ``est`` and without the table of *Y* above: with ``lbase`` the ticks
-since *Y*,
+of ``est`` and without the table of *Y* above. With ``lbase = next_age``
+(read as it is, to 15), the ticks since the edge a long start is placed for
+(*Y*, but for the one case below where *Y* is kept in reserve):
 
 * ``lbase`` 5 or less: go to START with ``tcnt <= lbase - 2`` (``lead`` for
   ``est = lbase``, wrapped as above when negative); the re-qualification
@@ -804,53 +805,59 @@ against its stop bit placed there. The start is a HUNT→START cycle for
 every other rule that names one (the timestamp of section 4.4, ``stale``,
 the idle count and the gap flag).
 
-Which edge *Y* is. The long run began on the start bit's edge (the low run
-before the pulse is long, as it always is at tick periods of three clocks or
-more; the run's third tick is Y + 2) or at the pulse's end (the run before
-the pulse is not long, so the run after it is: it lasts more than three tick
-periods; the pulse covered the start bit's third to fifth tick samples, so
-the run's first tick is Y + 5 and its third Y + 7). The start bit's edge is
-a falling edge that the edge register takes (the start edge, *A*) or, behind
-a low pulse in the previous frame's last stop bit whose edge the register
-took, the next edge *B* (section 4.3, ``next_age``; the pulse's high end is
-too short to release the lock, and the start bit's edge comes on a high
-filtered line). A pulse in the stop bit gives no start edge that the line
-can tell from the start bit's own at the arm, wherever it lies in that bit
-and however much idle line follows it, so the long start does not judge the
-start edge against *S*. Instead:
+Which edge *Y* is. The long run began on the start bit's edge, or at the
+end of the start bit's pulse. In the first case the low run before the
+pulse is long (as it always is at tick periods of three clocks or more) and
+the run's third tick is Y + 2. In the second the run before the pulse is not
+long, so the run after it is (it lasts more than three tick periods); the
+pulse covered the start bit's third to fifth tick samples, so the run's
+first tick is Y + 5 and its third Y + 7.
 
-* behind a clean stop bit, with the run beginning on *A*: there is no next
+The start bit's edge is either the start edge *A*, the falling edge the
+edge register took, or the next edge *B*. It is *B* behind a low pulse in
+the previous frame's last stop bit whose edge the register took, when the
+high line between that pulse and the start bit is too short to release the
+lock (section 4.4): the start bit's edge then comes on a high filtered line
+with the register locked. Such a stop pulse can lie anywhere in the stop
+bit, its last clock included, with or without idle line after it, and the
+line cannot tell its edge from a start bit's at the arm, so the long start
+does not judge the start edge against *S*. The ages at the arming tick, as
+they are (not capped), are:
+
+* behind a clean stop bit, the run beginning on *A*: there is no next
   edge, ``next_age == age == 2``;
-* behind a stop pulse, with the run beginning on *B*: ``next_age == 2``;
-* behind a stop pulse, with the run beginning at the pulse's end, a third
-  falling edge after *B*, which ``next_age`` does not follow:
+* behind a stop pulse, the run beginning on *B*: ``next_age == 2``;
+* behind a stop pulse, the run beginning at the end of the start bit's
+  pulse, a third falling edge, which ``next_age`` does not follow:
   ``next_age == 7``, a start to DATA whose re-qualification sample Y + 6
   lies in the run;
-* behind a clean stop bit, with the run beginning at the pulse's end: that
-  end is the next edge, ``next_age == 2``, and *Y* is *A*, five ticks
-  before it, ``age == 7``.
+* behind a clean stop bit, the run beginning at the end of the start bit's
+  pulse: that end is the next edge, ``next_age == 2``, and *Y* is *A*, five
+  ticks before it: ``age == 7``.
 
-So ``lbase = next_age`` in every case but the last, whose ages a stop pulse
-five ticks before *B* with the run beginning on *B* also gives (a pulse of
-two or three tick samples and the rest of the stop bit, and any idle line,
-over three or two). Neither can be told at the arm. A long start to START
-with ``lbase == 2`` and ``age == 7`` is placed for *B* and keeps *A* in
-reserve (``long_alt``, reset 0: set in the cycle that places such a start,
-cleared at its re-qualification tick and in any cycle that leaves neither
-START nor a deferral pending). Its re-qualification, on tick B + 6, votes
-the tick samples B + 2 .. B + 6: for a start bit on *B* the pulse on its
-third to fifth samples, from the clock of the first to that of the third,
-and two low samples, a bare run voted 0; for a start bit on *A* data bit 0's
-first five samples, all 1, as data bit 0 is high where the filter has not
-passed the start bit. A re-qualification with ``long_alt`` that reads 1 at
-its tick (not a newest run left to the next clock sample) is therefore no
-false start: the frame goes on placed for *A*, to DATA with ``tcnt <= 5``
-(tick B + 6 is tick A + 11) and bit index 0, in START and in a deferral
-alike (that deferral's re-qualification tick is not an idle point, as for
-any deferral, HUNT). A 1 left to the next clock sample is a false start as
-for any start. The timestamp and staleness are those the start took (the
-edge register, section 4.4), the same for either placement, and so is the
-gap flag.
+So ``lbase = next_age`` is the start bit's own in every case but the last.
+Its ages also come behind a stop pulse whose edge lies five ticks before
+*B*, the run beginning on *B*: a stop pulse on two tick samples and three of
+high line after it (the rest of the stop bit and any idle line), or three
+and two. The two cannot be told apart at the arm. A long start to START
+with ``lbase == 2`` and ``age == 7`` is therefore placed for *B* and keeps
+*A* in reserve (``long_alt``, reset 0: set in the cycle that places such a
+start, cleared at its re-qualification tick and in any cycle that leaves
+neither START nor a deferral pending). Its re-qualification, on tick B + 6,
+votes the tick samples B + 2 .. B + 6. For a start bit on *B* these are its
+pulse on its third to fifth samples, from the clock of the first to that of
+the third, and two low samples: a bare run, voted 0, and the frame goes on
+placed for *B*. For a start bit on *A* they are data bit 0's first five
+samples, all 1, since data bit 0 is high where the filter has not passed the
+start bit. A re-qualification with ``long_alt`` that reads 1 at its tick
+(not a newest run left to the next clock sample) is therefore no false
+start: the frame goes on placed for *A*, to DATA with ``tcnt <= 5`` (tick
+B + 6 is tick A + 11) and bit index 0, in START and in a deferral alike
+(that deferral's re-qualification tick is not an idle point, as for any
+deferral, HUNT). A 1 left to the next clock sample is a false start as for
+any start. The timestamp and staleness are those the start took (the edge
+register, section 4.4), the same for either placement, and so is the gap
+flag.
 
 At OS = 16 ``bv = line``, ``tcnt <= 0`` at the start and nothing of this
 exists: the stop strobe is the first stop sample tick. At both, break,

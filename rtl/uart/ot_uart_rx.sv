@@ -224,6 +224,9 @@ module ot_uart_rx
     // A long start placed for an edge this many ticks back has passed its
     // re-qualification tick and goes straight to DATA.
     localparam logic [AgeW-1:0] RequalAge = AgeW'(OVERSAMPLE / 2 + FilterDelay);
+    // A long start arms on the third tick of its low run: the run's edge is
+    // this many ticks back.
+    localparam logic [AgeW-1:0] RunArmAge = AgeW'(2);
     // A high pulse on the third to fifth tick samples of a start bit ends on
     // a falling edge whose first tick lies this many ticks after the start
     // bit's own.
@@ -517,20 +520,25 @@ module ot_uart_rx
     assign long_start_d = long_arm;
     // A start on a high filtered line can only be a long start. The arm
     // comes on the third tick of the long run, which began on the start
-    // bit's edge or at the end of the pulse on its third to fifth tick
-    // samples. Behind a low pulse in the previous stop bit the start edge is
-    // the pulse's and the start bit's edge is the next edge, so the run
-    // began on it or on a third edge after it: the next age, whole, is the
-    // start bit's in both (2 or 7), and also behind a clean stop bit when
-    // the run began on the start edge (no next edge). Where the run after
-    // the pulse is long behind a clean stop bit, the next edge is the
-    // pulse's end and the start bit's edge is the start edge five ticks
-    // before it; a stop pulse five ticks before the start bit's edge gives
-    // the same ages. That start is placed for the next edge with the start
-    // edge kept in reserve: the re-qualification then votes the pulse and
-    // two low samples (a bare run, 0) of a start bit on the next edge, or
-    // five samples of data bit 0, which is high where the filter has not
-    // passed the start bit, of one on the start edge.
+    // bit's own edge or at the end of the pulse on its third to fifth tick
+    // samples. The next age, whole, counts from the start bit's edge in
+    // every case but one:
+    // - behind a clean stop bit, a run on the start edge: no next edge, the
+    //   next age is the age;
+    // - behind a low pulse in the previous stop bit, whose edge the register
+    //   took, the start bit's edge is the next edge: the run began on it, or
+    //   at the pulse's end, a third edge, seven ticks after it;
+    // - behind a clean stop bit, a run that began at the pulse's end: that
+    //   end is the next edge, and the start bit's edge is the start edge,
+    //   five ticks before it.
+    // A stop pulse five ticks before the start bit's edge, with the run on
+    // that edge, gives the same ages as the last case. Such a start is
+    // placed for the next edge with the start edge kept in reserve. For a
+    // start bit on the next edge its re-qualification votes the start bit's
+    // pulse and two low samples, a bare run voted 0; for one on the start
+    // edge it votes five samples of data bit 0, which is high where the
+    // filter has not passed the start bit: a 1 there turns the frame to the
+    // start edge.
     assign long_base = next_age_q;
     assign long_exact = (long_base <= AgeCap);
     assign place_age = line_i ? long_base : est_age;
@@ -542,8 +550,7 @@ module ot_uart_rx
     // is the arming tick, after which the run may have ended.
     assign long_refused = (long_base == RequalAge) && hist_q[0];
     assign long_ready = long_start_q && long_exact && !long_refused;
-    assign long_alt_now = line_i && !start_data && (long_base == FilterDelay) &&
-        (age_q == FilterDelay + PulseEndAge);
+    assign long_alt_now = line_i && (long_base == RunArmAge) && (age_q == RunArmAge + PulseEndAge);
     // Kept from the cycle that places the start to its re-qualification,
     // in START or in a deferral.
     assign long_alt_d = start_place ? long_alt_now :

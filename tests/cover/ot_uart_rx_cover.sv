@@ -529,9 +529,9 @@ module ot_uart_rx_cover
   if (OVERSAMPLE == 8) begin : g_long_alt_next
     cp_rx_long_alt :
     cover property (@(posedge clk_i) disable iff (!rst_ni) long_alt_q && requal_sample
-                    && !requal_alt && !false_start);
+                    && !samp_val && !samp_late);
   end
-  if (OVERSAMPLE == 8) begin : g_long_alt_start
+  if (OVERSAMPLE == 8) begin : g_long_alt_turn
     cp_rx_long_alt :
     cover property (@(posedge clk_i) disable iff (!rst_ni) requal_alt);
   end
