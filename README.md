@@ -220,7 +220,7 @@ The integrator's obligations are in the spec, section 1.4.
 | coverage | 90% of lines and branches, every test-plan point | 1,114/1,114 lines and 501/501 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 82 test-plan points hit | `make coverage` |
 | formal | key control properties proved | odeon_trig's and the shared units: 52 properties (and 13 lemmas) proved unbounded (PDR or k-induction), 33 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length and its set; the low-run measure exact against its definition at every increment (ACC_W 8) | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
-| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (189 diodes inserted); worst setup slack +3.70 ns (slow corner, 20 ns period; the path from `arm_i` through the hold buffers its 0 ns minimum delay needs into the trigger event counter), worst hold slack +0.11 ns (fast corner), no setup or hold violation; 3,539 hold buffers inserted, all at the clock tree (the ports' 0 ns minimum delays); 302,119 um^2 of cells after synthesis, 380,332 um^2 after routing at 51% utilization. At OVERSAMPLE 8 the synthesized netlist only (no layout): worst setup slack +5.15 ns at the slow corner on an `arm_i` path (into the record buffer), +8.57 ns on the paths into the channels, with ideal clocks and no wires | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, and these constraints, on this release's RTL); at OVERSAMPLE 8 `make synth` with `VERILOG_TOP_PARAMS="OVERSAMPLE 8"`, then OpenSTA on its netlist with its SDC (outside make) |
+| clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (189 diodes inserted); worst setup slack +3.70 ns (slow corner, 20 ns period; the path from `arm_i` through the hold buffers its 0 ns minimum delay needs into the trigger event counter), worst hold slack +0.11 ns (fast corner), no setup or hold violation; 3,539 hold buffers inserted, all at the clock tree (the ports' 0 ns minimum delays); 302,119 um^2 of cells after synthesis, 380,332 um^2 after routing at 51% utilization. At OVERSAMPLE 8 the synthesized netlist only (no layout): worst setup slack +5.15 ns at the slow corner on an `arm_i` path (into the record buffer), +8.38 ns on the paths into the channels, with ideal clocks and no wires | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, and these constraints, on this release's RTL); at OVERSAMPLE 8 `make synth` with `VERILOG_TOP_PARAMS="OVERSAMPLE 8"`, then OpenSTA on its netlist with its SDC (outside make) |
 | netlist | the synthesized netlist passes one top-level test and leaves reset from X with every control output known | 23 output fields in reset and 64 cycles after release: 1,495 checks, none X or Z; the smoke test's 24 records match the models | `make netlist` (after that `make pnr`, on its netlist) |
 | SPI S1 | SCLK up to clk/4 with the filter off, zero bit errors over 2,000 random transfers per mode at the worst legal skew | 12.5 MHz, skew -18 ns / +38 ns: 0 bit errors in 2,000 transfers in each of modes 0 to 3; filter length 2 at its reduced limit (8.33 MHz): 0 errors in 250 transfers per mode; in the layout, the line paths from pin to first synchronizer flop (SCLK / CS / MOSI / MISO, late paths): slow corner data 0.56 / 0.44 / 0.57 / 0.50 ns, clock 1.88 / 1.85 / 1.87 / 1.87 ns, offset -1.31 / -1.41 / -1.30 / -1.37 ns, spread 0.11 ns with the early paths; fast corner data 0.22 / 0.16 / 0.22 / 0.18 ns, clock 0.77 / 0.76 / 0.76 / 0.76 ns, offset -0.55 / -0.60 / -0.55 / -0.58 ns, spread 0.05 ns; inside the 2 ns band of m that the constraints check (`doc/odeon_spi.rst` 8) with 0.16 ns to spare at the late end (fast corner) and 0.46 ns at the early end (slow corner) | `make test` (`test_spi_s1`); the line paths `make pnr BLOCK=spi` (its `line_paths.rpt`, on the layout of the SPI clock row) |
 | SPI S2 | `trig_o` at most 3 clocks after the last bit's sampling edge on the synchronized clock, the same for every mode, width and pattern | 1 clock with the filter off (190 hits over patterns, n-th word and partial words, all modes and widths); 1 + L clocks with filter length L: met for L up to 2, missed for L of 3 and more (known issues) | `make test` (`test_spi_decode`) |
