@@ -60,16 +60,15 @@ then runs the test command:
     make lint test elab coverage formal mutants
 
 Measured in a fresh clone with an empty HOME on this project's 8-core
-machine, with nothing else running: `.ci/run` passed in 32 min 12 s of
-wall time and 218 minutes of CPU time (12,575 s user + 479 s system, by
-`/usr/bin/time`), most of it `make test` (688 cases passed, no known
+machine, with nothing else running: `.ci/run` passed in 16 min 38 s of
+wall time and 114 minutes of CPU time (6,466 s user + 355 s system, by
+`/usr/bin/time`), most of it `make test` (700 cases passed, no known
 failure listed); `make coverage` took seconds (it merged the data `make
-test` wrote). On a two-core machine that CPU time is about 109 minutes of
-wall time if both cores stay busy. On two cores (another fresh clone of the
-same commit on this machine, `taskset -c 0,1`, so `nproc` gives 2) `.ci/run`
-passed in 1 h 56 min 13 s of wall time (13,162 s user + 474 s system), `make lint` and `make
-test` 1 h 44 min of it: inside CI's two-hour limit by under four minutes
-(known issues). Of `tests/dht` only the line filter's unit test
+test` wrote). On two cores (another fresh clone, of a commit that differs
+from this one only in this file, on this machine, `taskset -c 0,1`, so
+`nproc` gives 2; a layout ran on the other six cores during its first 30
+minutes) `.ci/run` passed in 1 h 05 min 18 s of wall time (7,276 s user +
+376 s system), inside CI's two-hour limit by 55 minutes (known issues). Of `tests/dht` only the line filter's unit test
 (`test_dht_line_filter`) and a short top-level test of pulses of about the
 filter's length (`test_dht_lone_pulse`) are in the suite, and of
 `tests/a429` the word receiver's two unit tests (`test_a429_word_rx`,
@@ -217,7 +216,7 @@ The integrator's obligations are in the spec, section 1.4.
 | T2 at 8x (a figure, the target is 16x) | - | 8N2, 115,200 baud: 0 errors in 2,000 frames at -5.255% and at +3.500% | `make test` (`test_channel_rx` variants `t2_os8_minus`, `t2_os8_plus`) |
 | T3 glitches | pulses under two ticks never start a frame or change a bit | filter alone: 15,382 single pulses of every length from 1 to ceil(2P) clock samples at every tick phase, both polarities, at tick periods P of 27.127, 54.254, 3.3 and 8 clocks: none flipped it; at 16x, 115,200 baud: pulses of 1 to 55 clock samples (2P = 54.25) at every tick phase, 17,640 in every bit of 1,764 frames and 1,764 on the idle line, and at a tick period of 3.3 clocks 5,920 in 592 frames and 592 on the idle line: no bit changed, no frame started; at 8x, 115,200 baud: pulses of 1 to 109 clock samples (2P = 108.5) at every tick phase, 25,740 in the start, data and stop bits of 8,580 frames and 6,435 on the idle line, and at 3.3 clocks 2,368 in 790 frames and 592 on the idle line: no bit changed, no frame started; on the stop samples, pulses of every length up to ceil(2P) from the clock of the tick two before a first or second stop sample tick, to that tick's clock or the clock after it, and exactly on its three tick samples, both levels, in 8N1 and 8N2 frames: at 16x, 115,200 baud, 1,014 pulses in 676 frames (32 of them exactly on three tick samples), at 8x, 115,200 baud, 1,986 in 1,324 frames (29), and at 8x and 3.3 clocks 3,000 in 2,000 frames (398): every record as sent, no framing error or break, none lost or added; at the top level, a pulse of 55 or 109 samples on three ticks on an idle line before a frame and before data bit 3's sample, at 16x and 8x: gap flag and data as sent; and a pulse on the three tick samples ending at the first stop sample tick (8x: 109 samples at P = 54.254, 7 at P = 3.3) or on the three ticks before it (16x: 55 samples) in 0x5A and 0x00, each followed at once by 0xA5: every record as sent, with its trigger bit; a frame right behind a low pulse on the last stop bit (every length and placement of the stop-sample sweep, 8N1 and 8N2), with one pulse of its own from the clock of a bit's second tick sample, ending on its last, or in its stop bit, both levels, also on exactly three tick samples: at 16x, 115,200 baud, 338 pairs, and at 3.3 clocks 500; at 8x, 115,200 baud, 662 pairs, and at 3.3 clocks 1,000: every record as sent, every frame behind placed for its own start edge (17 of the 1,000 at 3.3 clocks one tick before it, as spec 4.3 gives); at the top level at 8x, 54.254 and 3.3 clocks, 0xA5 right behind 0x5A's stop-sample pulse with a pulse of its own in data bit 0, data bit 3 or its stop bit, behind 0x5A's second stop bit at 8N2, and with the cycles of a reported capture (0x5A from 5,701, its pulse 9,871 to 9,979, 0xA5 from 10,042 with a pulse at 10,530 to 10,638): 0x11, 0x5A, 0xA5 as sent with their trigger bits, 0xA5 stamped with the pulse's edge (spec 4.4); at 8x, the reported cases at the top level (N_CH 8, ACC_W 32): 0x5A with a low pulse on the third to fifth tick samples of its seven-sample stop bit after data bit 7 = 0 and 0xA5 right behind, at 8.020 and 9.44 clocks a tick, a high pulse early in the start bit of 0x8D (3.3 clocks) and of 0x75 (9.44 clocks), and a high pulse on the third to fifth tick samples of the seven-sample start bits of 0xBF and 0x8D (8.020 clocks) and 0x75 (9.44 clocks), data bit 0 high: every record as sent, a hit, stamped at its own start edge; at the top level at 8.020 clocks two low pulses of 17 samples three high tick samples apart on an idle line: no record, no trigger; one, three high tick samples and 0x8D: 0x8D as sent, a hit, stamped with the pulse's edge (spec 4.4); a high pulse of every length under two ticks at every start clock of a start bit's first three tick periods, at every tick phase, after an idle gap and back to back, in runs of up to hundreds of such frames and in runs of up to five each followed at once by a clean frame: 4,653 frames at 3.3 clocks, 1,274 and 1,520 at 4.29, 5,522, 5,713 and 6,840 at 9.44, 1,080 and 1,354 at 115,200 baud (lengths 107 to 109) and 8,086 at 8.02: every record as sent (at 8.02 clocks, 54 of them with a seven-sample start bit and a pulse on exactly three of its tick samples); at every start-edge place whose start bit holds seven tick samples, a high pulse of every length from 1 to ceil(2P) clock samples on each three consecutive of its tick samples (from the first one's clock, or ending on the third one's), data bit 0 high and low, after an idle gap and right behind a clean frame, with a clean frame behind it: 12,740 frames (5,096 with a pulse) at 8.02 clocks, 9,120 at 9.44, and 3,140, 1,200 and 1,960 at 2.1, 2.2 and 2.6 clocks (at 2.1 also the long start whose start edge in reserve its re-qualification turns to, spec 4.3): every record as sent, stamped at its own start edge; the same start bits, data bit 0 high and low, right behind a frame whose last stop bit carries a low pulse of every length under two ticks at every start clock over its last three tick periods, with a clean frame behind: 26,376, 26,376, 10,080 and 23,520 frames at 2.05, 2.1, 2.2 and 2.6 clocks, every record as sent, stamped by spec 4.4's lock rule (the stop pulse's edge); at the top level (N_CH 8, ACC_W 32) such a frame 0x8D behind 0xA5 at 2.1 clocks: 0xA5 and 0x8D as sent, hits, 0x8D stamped with the pulse's edge; at 2.02, 2.03, 2.05, 2.09, 2.1, 2.2 and 2.6 clocks in 8N1, 8E1, 8O1, 8N2, 8E2 and 8O2, every seven-sample start bit with a high pulse under two ticks on exactly three of its tick samples, data bit 0 high and low, behind a frame whose last stop bit carries a low pulse of 1 to ceil(2P) clock samples from any clock of its last three tick periods up to its very last clock, with no idle line and with every whole number of clocks of idle line up to three tick periods, and a clean frame right behind: 925,776 frames in 308,592 such triples (47,118 seven-sample frames on the long start, 11,070 of them with the low run before the pulse not long; 187,716 stamped with the stop pulse's edge), every record as sent with its gap flag and the timestamp of spec 4.4's lock rule, 126 segments of them also equal to the model cycle by cycle (this bench is built without assertions); at the top level (N_CH 8, ACC_W 32) 0x8D behind 0xA5 with a low pulse in 0xA5's stop bit at 2.09 clocks right behind and after four clocks of idle line, and at 2.6 clocks after three: both as sent, hits, 0x8D stamped with the pulse's edge; receiver cases of the long start with its start edge in reserve (spec 4.3, "Which edge Y is"): passing on the next edge, turning to the start edge, deferred by one and two adoptions and held to a re-qualification in HUNT, a newest run settled high (a false start), disabled in a deferral: every frame as sent and as the model; starts deferred by one or two changing adoptions (spec 2.3, 4.3 "Deferred start") with a tick in an adoption cycle, in the start cycle or in neither, for the filter's start and the long start, with the re-qualification inside the deferral passing, failing and settled a clock later, a pulse under two ticks in a data bit at every placement or in the start bit, at 2.0, 2.1, 2.5 and 3.1 clocks: 394 receiver cases, every frame as sent and equal to the same line without the adoptions; on the channel, 2,000 frames with one pulse each at each of 2.0, 2.1, 2.5, 3.1 and 8.02 clocks, with changing applies (one to three in a row) around the starts: every record as sent and equal, record and completion cycle, to the same line without applies; at the top level 0x55 with a pulse in data bit 0, its start deferred by one adoption into a tick at 2 clocks and by two at 3.1 clocks: as sent, a hit; on an idle line, two low pulses under two ticks with three high tick samples between them and no frame: no record, in 441, 2,312 and 3,249 pairs at 3.3, 8.02 and 9.44 clocks; one such pulse, three high tick samples and a frame: 112, 1,360 and 1,900 frames as sent; a low pulse on every three consecutive tick samples of a last stop bit of seven or eight samples after a 0 data or parity bit (8N1, 8E1, 8O1), the next frame right behind: 154, 384, 372 and 156 frames at 3.3, 8.02, 9.44 clocks and 115,200 baud, every record as sent | `make test` (`test_glitch_filter`; `test_uart_rx` variant `os8`; `test_channel_rx` variants `t3_sweep_os16`, `t3_sweep_os8_a` to `t3_sweep_os8_d`, `os16`, `t3_os8`, `t3_start_os8_a` to `t3_start_os8_e`, `t3_start_runs_os8_a` to `t3_start_runs_os8_c`, `t3_stop_set_os8`, `t3_seven_os8_a` to `t3_seven_os8_c`, `t3_seven_stop_os8_a`, `t3_seven_stop_os8_b`, `t3_idle_os8`; `test_channel_sweep` variants `seven_stop_a`, `seven_stop_b`; `test_channel_cfg` variant `adopt_diff_os8`; `test_low_run`; `test_top_t3_glitch`; `test_top_t3_stop` variants `default`, `os8`, `os8_fast`; `test_top_t3_os8_cases`) |
 | tick drift | none | 36,863 ticks in 1,000,000 clocks at `baud_inc` 618,475, equal to floor(N x inc / 2^24); the same rule at ACC_W 16 and 32 | `make test` (`test_tick_gen` variants) |
-| coverage | 90% of lines and branches, every test-plan point | 1,114/1,114 lines and 501/501 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 82 test-plan points hit | `make coverage` |
+| coverage | 90% of lines and branches, every test-plan point | 1,116/1,116 lines and 500/500 branches of the `odeon_trig` units, shared ones included (one exclusion of two lines: the receiver's unreachable default state arm); all 83 test-plan points hit | `make coverage` |
 | formal | key control properties proved | odeon_trig's and the shared units: 52 properties (and 13 lemmas) proved unbounded (PDR or k-induction), 33 cover points reached, on unit wrappers at small parameters, the buffer's item properties at ITEM_MAX 2 to 4 and its other properties also at DEPTH 16 (spec 10.1); the glitch filter for a pulse of any length and its set; the low-run measure exact against its definition at every increment (ACC_W 8) | `make formal` |
 | mutants | 30 one-line faults, each caught | 30 of 30 caught (15 in control logic), none waived | `make mutants` (`tests/mutants/mutants.md`) |
 | clock | 50 MHz closed on sky130hd, slow and fast corners, delays on all ports | with 4 ns maximum and 0 ns minimum delays on the synchronous ports, the flow's rules check passed: no router DRC violation after detailed routing, 0 antenna violations (189 diodes inserted); worst setup slack +3.70 ns (slow corner, 20 ns period; the path from `arm_i` through the hold buffers its 0 ns minimum delay needs into the trigger event counter), worst hold slack +0.11 ns (fast corner), no setup or hold violation; 3,539 hold buffers inserted, all at the clock tree (the ports' 0 ns minimum delays); 302,119 um^2 of cells after synthesis, 380,332 um^2 after routing at 51% utilization. At OVERSAMPLE 8 the synthesized netlist only (no layout): worst setup slack +5.15 ns at the slow corner on an `arm_i` path (into the record buffer), +8.38 ns on the paths into the channels, with ideal clocks and no wires | `make pnr` (run once, outside CI, at the default parameters, so OVERSAMPLE 16, and these constraints, on this release's RTL); at OVERSAMPLE 8 `make synth` with `VERILOG_TOP_PARAMS="OVERSAMPLE 8"`, then OpenSTA on its netlist with its SDC (outside make) |
@@ -258,7 +257,7 @@ per block on the RTL and constraints as they are now. odeon-spi's release
 - odeon-spi needs PRE_DEPTH 2 or more (a word is an item of two records), checked at elaboration.
 - cocotbext-spi 0.5.0 does not import under cocotb 2.1 as published, so the SPI bench supplies the two cocotb 1.x names it needs.
 - `make pnr` and `make netlist` are not part of CI: their figures above are from one run each and are not re-measured per landing.
-- CI's CPU time is about 218 minutes, about 109 minutes on a two-core machine if both cores stay busy, measured on eight cores with nothing beside it (32 minutes' wall time; the run before, on the previous release's tests, took 165 CPU-minutes with a layout beside it, and the four odeon-a429 test files added since take about 5 CPU-minutes with their builds; the rest of the difference was not traced). On two cores `.ci/run` passed in 1 h 56 min of wall time, under four minutes inside CI's two-hour limit, not well inside it: the suite needs to be made shorter or its builds and runs cheaper. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`, about 20 CPU-minutes) and the rate tests at 115,200 baud dominate.
+- CI's time is measured once per landing: 16 min 38 s on eight cores and 1 h 05 min on two on this tree, where the previous release's tree took 32 min and 1 h 56 min on the same machine with a suite of nearly the same size (688 cases then, 700 now); the cause of that difference was not traced, so the two-core margin rests on this one measurement. The target-3 sweeps (`test_channel_rx` variants `t3_sweep_*`) and the rate tests at 115,200 baud are the longest jobs.
 - Items (`doc/spec.rst` 7.5): an item may span two bursts, so after a bus error memory below `wr_ptr_o` may end with the first records of an item whose rest was not acknowledged (its last record there has `item_cont` 1). The item properties are proved by PDR at PRE_DEPTH 2 and 4 only (ITEM_MAX 2 to 4), not at PRE_DEPTH 32.
 - odeon-i2c has no coverage, formal proofs, mutants or layout yet (only `make synth`), and its cover points are exercised by named tests, not measured by bound cover properties.
 - odeon-i2c: a START, repeated START or STOP (and a partial byte cut by one) fires `trig_o` Q + 1 = 7 clocks after its SDA edge at the filter output, not 1: a condition is known only once SCL has stayed high 6 cycles after the edge (`doc/odeon_i2c.rst` 4.2, 8.3); byte, NO_START and timeout triggers come 1 clock after their event.
